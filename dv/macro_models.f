@@ -1,0 +1,6 @@
+dv/models/fakeram7_128x64.sv
+dv/models/fakeram7_2048x39.sv
+dv/models/fakeram7_256x256.sv
+dv/models/fakeram7_256x32.sv
+dv/models/fakeram7_64x256.sv
+dv/models/fakeregfile_128x64.sv

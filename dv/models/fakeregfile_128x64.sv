@@ -1,0 +1,30 @@
+// Simulation model of fakeregfile_128x64
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] memory[128];
+
+  // Write under mask
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // Read of the row being written is undefined, so drive X to catch any use of it
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= (wen_in && waddr_in == raddr_in) ? 'x : memory[raddr_in];
+    end
+  end
+
+endmodule
