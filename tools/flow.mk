@@ -1,0 +1,20 @@
+# Tool commands for the top-level Makefile
+
+SIM ?= poppy
+MACRO_MODELS := $(shell sed 's@\s*\(#\|//\).*@@' dv/macro_models.f)
+
+lint-%:
+	@echo "lint $*: Verilator -Wall"
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f dv/macro_models.f -f rtl/hfg_$*.f
+	@echo "lint $*: slang"
+	slang --quiet --top $(TOP) -Wextra -Werror -f dv/macro_models.f -f rtl/hfg_$*.f
+
+# gatesyn lint exits 0 on warnings, so any warning or error line fails the step
+elab-%:
+	@mkdir -p $(OUT)/elab
+	@echo "elab $*: synthesis reads the design"
+	gatesyn lint --top $(TOP) --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
+	  -f rtl/hfg_$*.f 2>&1 | tee $(OUT)/elab/$*.log
+	@if grep -qE '^(Warning|Error)' $(OUT)/elab/$*.log; then \
+	  echo "elab $*: findings, see $(OUT)/elab/$*.log" >&2; exit 1; fi
+	@echo "elab $*: no findings"
