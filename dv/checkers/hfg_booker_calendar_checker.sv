@@ -1,0 +1,181 @@
+// Calendar checker
+module hfg_booker_calendar_checker
+  import hfg_pkg::*;
+  import hfg_booker_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 candidate_valid_q,
+    input logic                                 push,
+    input logic                                 book_tail,
+    input logic                                 grant,
+    input departure_t                           departure,
+    input fine_t                                tail_finish,
+    input fine_t                                header_finish,
+    input bt_t                                  select_horizon_q,
+    input fine_t                                next_free_q,
+    input bt_t                                  time_calendar_now,
+    input bt_t                                  time_calendar_setup,
+    input logic       [                    1:0] calendar_header_grant,
+    input logic                                 protected_push,
+    input logic       [  PROTECTED_COUNT_W-1:0] protected_count,
+    input logic                                 best_effort_push,
+    input logic       [BEST_EFFORT_COUNT_W-1:0] best_effort_count,
+    input logic       [  DEPARTURE_COUNT_W-1:0] departure_count
+);
+
+  logic [1:0] settled_q;
+  logic booked_q;
+  bt_t last_start_q;
+  bt_t last_end_q;
+  fine_t finish;
+  bt_t finish_bt;
+
+  assign finish = book_tail ? tail_finish : header_finish;
+  assign finish_bt = finish[FINE_W-1-:BT_W];
+
+  // Cycles since reset, for properties that look back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+    end else if (settled_q != 2'b11) begin
+      settled_q <= settled_q + 1'b1;
+    end
+  end
+
+  // Remember the last booking
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      booked_q <= 1'b0;
+      last_start_q <= '0;
+      last_end_q <= '0;
+    end else if (push) begin
+      booked_q <= 1'b1;
+      last_start_q <= departure.start;
+      last_end_q <= finish_bt;
+    end else if (bt_before(last_end_q, time_calendar_now)) begin
+      // A booking that has ended is dropped from view before its time can wrap
+      last_start_q <= time_calendar_now;
+      last_end_q   <= time_calendar_now;
+    end
+  end
+
+  // Bookings
+  no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) push && booked_q |-> !bt_before(
+      departure.start, last_end_q
+  ))
+  else
+    $error(
+        "booking at %h overlaps the one ending at %h",
+        $sampled(
+            departure.start
+        ),
+        $sampled(
+            last_end_q
+        )
+    );
+
+  departure_order :
+  assert property (@(posedge clk) disable iff (!rst_n) push && booked_q |-> bt_before(
+      last_start_q, departure.start
+  ))
+  else
+    $error(
+        "booking at %h not after the one at %h", $sampled(departure.start), $sampled(last_start_q)
+    );
+
+  ends_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> bt_before(
+      departure.start, finish_bt
+  ))
+  else $error("booking at %h ends at %h", $sampled(departure.start), $sampled(finish_bt));
+
+  store_forward_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) book_tail |-> !bt_before(
+      departure.start, select_horizon_q
+  ))
+  else
+    $error(
+        "booking at %h before now plus the minimum latency %h",
+        $sampled(
+            departure.start
+        ),
+        $sampled(
+            select_horizon_q
+        )
+    );
+
+  cut_through_meets_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant |-> departure.cut_through && !bt_before(
+      departure.start, time_calendar_setup
+  ))
+  else
+    $error(
+        "cut-through booking at %h granted after set-up time %h",
+        $sampled(
+            departure.start
+        ),
+        $sampled(
+            time_calendar_setup
+        )
+    );
+
+  grant_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|calendar_header_grant) == grant && $onehot0(
+      calendar_header_grant
+  ))
+  else $error("header grant not reported once");
+
+  // Loop and state
+  one_step_per_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) candidate_valid_q |=> !candidate_valid_q)
+  else $error("calendar started steps in consecutive cycles");
+
+  next_free_current :
+  assert property (@(posedge clk) disable iff (!rst_n) settled_q == 2'b11 |-> !bt_before(
+      next_free_q[FINE_W-1-:BT_W], $past(time_calendar_now)
+  ))
+  else $error("next-free %h fell behind now", $sampled(next_free_q[FINE_W-1-:BT_W]));
+
+  // Queues only take what fits
+  protected_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      protected_push |-> 32'(protected_count) < PROTECTED_DEPTH)
+  else $error("protected queue pushed while full");
+
+  best_effort_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_effort_push |-> 32'(best_effort_count) < BEST_EFFORT_DEPTH)
+  else $error("best-effort queue pushed while full");
+
+  departure_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> 32'(departure_count) < DEPARTURE_DEPTH)
+  else $error("departure queue pushed while full");
+
+endmodule
+
+bind hfg_calendar hfg_booker_calendar_checker calendar_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .candidate_valid_q    (candidate_valid_q),
+    .push                 (push),
+    .book_tail            (book_tail),
+    .grant                (grant),
+    .departure            (departure),
+    .tail_finish          (tail_finish),
+    .header_finish        (header_finish),
+    .select_horizon_q     (select_horizon_q),
+    .next_free_q          (next_free_q),
+    .time_calendar_now    (time_calendar_now),
+    .time_calendar_setup  (time_calendar_setup),
+    .calendar_header_grant(calendar_header_grant),
+    .protected_push       (protected_push),
+    .protected_count      (protected_count),
+    .best_effort_push     (best_effort_push),
+    .best_effort_count    (best_effort_count),
+    .departure_count      (departure_count)
+);

@@ -1,0 +1,186 @@
+// Booker checker
+module hfg_booker_checker
+  import hfg_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           mode_booker_header_valid,
+    input book_req_t                      mode_booker_header,
+    input logic                           booker_mode_header_result_valid,
+    input header_result_t                 booker_mode_header_result,
+    input logic           [NUM_PORTS-1:0] mode_booker_tail_valid,
+    input book_req_t      [NUM_PORTS-1:0] mode_booker_tail,
+    input logic           [NUM_PORTS-1:0] booker_mode_tail_ready,
+    input bt_t                            time_booker_now,
+    input bt_t                            time_booker_setup,
+    input byte_time_t     [NUM_PORTS-1:0] time_booker_byte_time,
+    input config_t                        regs_booker_config,
+    input logic           [NUM_PORTS-1:0] booker_launch_valid,
+    input departure_t     [NUM_PORTS-1:0] booker_launch_departure,
+    input logic           [NUM_PORTS-1:0] launch_booker_ready,
+    input logic                           booker_buffer_release_valid,
+    input release_req_t                   booker_buffer_release,
+    input logic                           buffer_booker_release_ready,
+    input bt_t                            horizon_q
+);
+
+  localparam int unsigned RESULT_LATENCY = 4;
+  localparam int unsigned END_W = BT_W + BYTE_TIME_FRAC_W - BT_FRAC_W;
+
+  // Cycles since reset, for properties that look back
+  int unsigned cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_q <= 0;
+    end else if (cycles_q < 16) begin
+      cycles_q <= cycles_q + 1;
+    end
+  end
+
+  // Header requests
+  header_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_booker_header_valid |-> ##RESULT_LATENCY (booker_mode_header_result_valid &&
+      booker_mode_header_result.ingress == $past(
+      mode_booker_header.ingress, RESULT_LATENCY
+  ) && booker_mode_header_result.seq == $past(
+      mode_booker_header.seq, RESULT_LATENCY
+  )))
+  else $error("header request not answered four cycles later");
+
+  result_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      booker_mode_header_result_valid && cycles_q > RESULT_LATENCY |->
+      $past(
+      mode_booker_header_valid, RESULT_LATENCY
+  ))
+  else $error("header result without a request");
+
+  header_port_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_booker_header_valid |-> 32'(mode_booker_header.egress) < NUM_PORTS)
+  else $error("header request to port %0d", $sampled(mode_booker_header.egress));
+
+  // The horizon is LT of the next cycle plus the minimum latency
+  horizon_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) cycles_q > 3 |-> horizon_q == $past(
+      time_booker_setup, 2
+  ) + latency_to_bt(
+      $past(regs_booker_config.min_latency, 2)
+  ))
+  else $error("booking horizon %h off", $sampled(horizon_q));
+
+  // Release handshake
+  release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      booker_buffer_release_valid && !buffer_booker_release_ready |=>
+      booker_buffer_release_valid && $stable(
+      booker_buffer_release
+  ))
+  else $error("release changed before it was taken");
+
+  controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        mode_booker_header_valid,
+        mode_booker_tail_valid,
+        booker_mode_tail_ready,
+        booker_launch_valid,
+        launch_booker_ready,
+        booker_buffer_release_valid,
+        buffer_booker_release_ready,
+        booker_mode_header_result_valid
+      }
+  ))
+  else $error("booker handshake signal unknown");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic   seen_q;
+    logic [END_W-1:0] end_q;
+    bt_t    end_bt;
+    logic   launch;
+
+    // Tail request handshake
+    tail_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode_booker_tail_valid[port] && !booker_mode_tail_ready[port] |=>
+        mode_booker_tail_valid[port] && $stable(
+        mode_booker_tail[port]
+    ))
+    else $error("tail request of ingress %0d changed before it was taken", port);
+
+    tail_ready_with_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        booker_mode_tail_ready[port] |-> mode_booker_tail_valid[port])
+    else $error("tail ready without a request on ingress %0d", port);
+
+    // Departures leave in order and never overlap, with durations worked out here
+    assign launch = booker_launch_valid[port] && launch_booker_ready[port];
+    assign end_bt = end_q[END_W-1-:BT_W];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        seen_q <= 1'b0;
+        end_q  <= '0;
+      end else if (launch) begin
+        seen_q <= 1'b1;
+        end_q <= (END_W'(booker_launch_departure[port].start) <<
+            (BYTE_TIME_FRAC_W - BT_FRAC_W)) + END_W'(
+            (32'(booker_launch_departure[port].length) +
+             32'(regs_booker_config.port[port].overhead)) * 64'(time_booker_byte_time[port]));
+      end else if (bt_before(end_bt, time_booker_now)) begin
+        // A departure that has ended is dropped from view before its time can wrap
+        end_q <= END_W'(time_booker_now) << (BYTE_TIME_FRAC_W - BT_FRAC_W);
+      end
+    end
+
+    departures_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) launch && seen_q |-> !bt_before(
+        booker_launch_departure[port].start, end_bt
+    ))
+    else
+      $error(
+          "port %0d: departure at %h overlaps the one before, which ends at %h",
+          port,
+          $sampled(
+              booker_launch_departure[port].start
+          ),
+          $sampled(
+              end_bt
+          )
+      );
+
+    departure_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        booker_launch_valid[port] && !launch_booker_ready[port] |=>
+        booker_launch_valid[port] && $stable(
+        booker_launch_departure[port]
+    ))
+    else $error("port %0d: departure changed before it was taken", port);
+  end
+
+endmodule
+
+bind hfg_booker hfg_booker_checker booker_checker (
+    .clk                            (clk),
+    .rst_n                          (rst_n),
+    .mode_booker_header_valid       (mode_booker_header_valid),
+    .mode_booker_header             (mode_booker_header),
+    .booker_mode_header_result_valid(booker_mode_header_result_valid),
+    .booker_mode_header_result      (booker_mode_header_result),
+    .mode_booker_tail_valid         (mode_booker_tail_valid),
+    .mode_booker_tail               (mode_booker_tail),
+    .booker_mode_tail_ready         (booker_mode_tail_ready),
+    .time_booker_now                (time_booker_now),
+    .time_booker_setup              (time_booker_setup),
+    .time_booker_byte_time          (time_booker_byte_time),
+    .regs_booker_config             (regs_booker_config),
+    .booker_launch_valid            (booker_launch_valid),
+    .booker_launch_departure        (booker_launch_departure),
+    .launch_booker_ready            (launch_booker_ready),
+    .booker_buffer_release_valid    (booker_buffer_release_valid),
+    .booker_buffer_release          (booker_buffer_release),
+    .buffer_booker_release_ready    (buffer_booker_release_ready),
+    .horizon_q                      (horizon_q)
+);

@@ -1,0 +1,186 @@
+// Mode selector checker
+module hfg_mode_select_checker
+  import hfg_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             class_mode_desc_valid,
+    input ingress_desc_t                    class_mode_desc,
+    input logic             [NUM_PORTS-1:0] buffer_mode_tail_valid,
+    input tail_record_t     [NUM_PORTS-1:0] buffer_mode_tail,
+    input logic             [NUM_PORTS-1:0] mode_buffer_tail_ready,
+    input config_t                          regs_mode_config,
+    input logic             [NUM_PORTS-1:0] mode_buffer_decision_valid,
+    input header_decision_t [NUM_PORTS-1:0] mode_buffer_decision,
+    input logic                             mode_booker_header_valid,
+    input book_req_t                        mode_booker_header,
+    input logic                             booker_mode_header_result_valid,
+    input header_result_t                   booker_mode_header_result,
+    input logic             [NUM_PORTS-1:0] mode_booker_tail_valid,
+    input book_req_t        [NUM_PORTS-1:0] mode_booker_tail,
+    input logic             [NUM_PORTS-1:0] booker_mode_tail_ready,
+    input logic                             mode_buffer_release_valid,
+    input release_req_t                     mode_buffer_release,
+    input logic                             buffer_mode_release_ready,
+    input logic             [NUM_PORTS-1:0] tail_matched,
+    input logic             [NUM_PORTS-1:0] head_cut_through,
+    input logic                             desc_context_full
+);
+
+  localparam int unsigned DECISION_LATENCY = 5;
+  localparam int unsigned RESULT_LATENCY = 4;
+
+  // Cycles since reset, for properties that look back
+  int unsigned cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_q <= 0;
+    end else if (cycles_q < 16) begin
+      cycles_q <= cycles_q + 1;
+    end
+  end
+
+  // One decision per cycle at most
+  one_decision_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mode_buffer_decision_valid))
+  else $error("several header decisions in one cycle");
+
+  // Header requests
+  header_from_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_booker_header_valid |-> $past(
+      class_mode_desc_valid
+  ) && $past(
+      class_mode_desc.status.ct_allowed
+  ) && mode_booker_header.seq == $past(
+      class_mode_desc.seq
+  ) && mode_booker_header.ingress == $past(
+      class_mode_desc.ingress
+  ) && mode_booker_header.earliest == $past(
+      class_mode_desc.arrival + latency_to_bt(regs_mode_config.ct_latency)
+  ))
+  else $error("header request does not match the descriptor before it");
+
+  header_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_booker_header_valid |-> ##RESULT_LATENCY booker_mode_header_result_valid)
+  else $error("header result missing");
+
+  context_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) class_mode_desc_valid |-> !desc_context_full)
+  else $error("frame context queue of ingress %0d full", $sampled(class_mode_desc.ingress));
+
+  // Release handshake
+  release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_buffer_release_valid && !buffer_mode_release_ready |=>
+      mode_buffer_release_valid && $stable(
+      mode_buffer_release
+  ))
+  else $error("release changed before it was taken");
+
+  controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        class_mode_desc_valid,
+        buffer_mode_tail_valid,
+        mode_buffer_tail_ready,
+        mode_buffer_decision_valid,
+        mode_booker_header_valid,
+        mode_booker_tail_valid,
+        booker_mode_tail_ready,
+        mode_buffer_release_valid,
+        buffer_mode_release_ready
+      }
+  ))
+  else $error("mode selector handshake signal unknown");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    // Every frame gets exactly one header decision, a fixed time after its descriptor
+    decision_follows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        class_mode_desc_valid && class_mode_desc.ingress == port_t'(port) |->
+        ##DECISION_LATENCY (mode_buffer_decision_valid[port] &&
+        mode_buffer_decision[port].seq == $past(
+        class_mode_desc.seq, DECISION_LATENCY
+    )))
+    else $error("ingress %0d: frame without a header decision", port);
+
+    decision_has_frame :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode_buffer_decision_valid[port] && cycles_q > DECISION_LATENCY |->
+        $past(
+        class_mode_desc_valid && class_mode_desc.ingress == port_t'(port), DECISION_LATENCY
+    ))
+    else $error("ingress %0d: header decision without a frame", port);
+
+    cut_through_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode_buffer_decision_valid[port] && mode_buffer_decision[port].cut_through |->
+        booker_mode_header_result_valid && booker_mode_header_result.granted &&
+        booker_mode_header_result.ingress == port_t'(port) &&
+        booker_mode_header_result.seq == mode_buffer_decision[port].seq)
+    else $error("ingress %0d: cut-through without a grant", port);
+
+    // Tail records and requests
+    tail_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_mode_tail_valid[port] && !mode_buffer_tail_ready[port] |=>
+        buffer_mode_tail_valid[port] && $stable(
+        buffer_mode_tail[port]
+    ))
+    else $error("ingress %0d: tail record changed before it was taken", port);
+
+    tail_ready_with_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode_buffer_tail_ready[port] |-> buffer_mode_tail_valid[port])
+    else $error("ingress %0d: tail ready without a record", port);
+
+    cut_through_not_stored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode_buffer_tail_ready[port] && tail_matched[port] && head_cut_through[port] |->
+        !buffer_mode_tail[port].stored)
+    else $error("ingress %0d: cut-through frame came back stored", port);
+
+    request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode_booker_tail_valid[port] && !booker_mode_tail_ready[port] |=>
+        mode_booker_tail_valid[port] && $stable(
+        mode_booker_tail[port]
+    ))
+    else $error("ingress %0d: tail request changed before it was taken", port);
+
+    request_from_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode_booker_tail_valid[port] |-> mode_booker_tail[port].ingress == port_t'(port) &&
+        !mode_booker_tail[port].header && 32'(mode_booker_tail[port].length) >= MIN_FRAME_BYTES)
+    else $error("ingress %0d: malformed tail request", port);
+  end
+
+endmodule
+
+bind hfg_mode_select hfg_mode_select_checker mode_select_checker (
+    .clk                            (clk),
+    .rst_n                          (rst_n),
+    .class_mode_desc_valid          (class_mode_desc_valid),
+    .class_mode_desc                (class_mode_desc),
+    .buffer_mode_tail_valid         (buffer_mode_tail_valid),
+    .buffer_mode_tail               (buffer_mode_tail),
+    .mode_buffer_tail_ready         (mode_buffer_tail_ready),
+    .regs_mode_config               (regs_mode_config),
+    .mode_buffer_decision_valid     (mode_buffer_decision_valid),
+    .mode_buffer_decision           (mode_buffer_decision),
+    .mode_booker_header_valid       (mode_booker_header_valid),
+    .mode_booker_header             (mode_booker_header),
+    .booker_mode_header_result_valid(booker_mode_header_result_valid),
+    .booker_mode_header_result      (booker_mode_header_result),
+    .mode_booker_tail_valid         (mode_booker_tail_valid),
+    .mode_booker_tail               (mode_booker_tail),
+    .booker_mode_tail_ready         (booker_mode_tail_ready),
+    .mode_buffer_release_valid      (mode_buffer_release_valid),
+    .mode_buffer_release            (mode_buffer_release),
+    .buffer_mode_release_ready      (buffer_mode_release_ready),
+    .tail_matched                   (tail_matched),
+    .head_cut_through               (head_cut_through),
+    .desc_context_full              (desc_context_full)
+);

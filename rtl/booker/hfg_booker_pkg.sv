@@ -1,0 +1,125 @@
+// Booker types
+package hfg_booker_pkg;
+
+  import hfg_pkg::*;
+
+  // Queue depths per calendar
+  localparam int unsigned PROTECTED_DEPTH = 8;
+  localparam int unsigned BEST_EFFORT_DEPTH = 8;
+  localparam int unsigned DEPARTURE_DEPTH = 8;
+  localparam int unsigned PROTECTED_COUNT_W = $clog2(PROTECTED_DEPTH) + 1;
+  localparam int unsigned BEST_EFFORT_COUNT_W = $clog2(BEST_EFFORT_DEPTH) + 1;
+  localparam int unsigned DEPARTURE_COUNT_W = $clog2(DEPARTURE_DEPTH) + 1;
+
+  // Booking time with its residue, at 2^-40 ns
+  localparam int unsigned FINE_W = BT_W + RESIDUE_W;
+  typedef logic [FINE_W-1:0] fine_t;
+
+  // Byte time slices for the duration multiply
+  localparam int unsigned SLICE_W = 14;
+  localparam int unsigned SLICES = 3;
+  localparam int unsigned PRODUCT_W = FRAME_LEN_W + SLICE_W;
+  typedef logic [PRODUCT_W-1:0] product_t;
+  typedef product_t [SLICES-1:0] products_t;
+
+  // Overhead bytes times byte time
+  localparam int unsigned OVERHEAD_TIME_W = OVERHEAD_W + BYTE_TIME_W;
+  typedef logic [OVERHEAD_TIME_W-1:0] overhead_time_t;
+
+  // Guard limit offset while no window exists: the latest time still ahead of the start
+  localparam bt_t GUARD_OPEN = {1'b0, {(BT_W - 1) {1'b1}}};
+
+  // Header request offered to the calendars
+  typedef struct packed {
+    logic  valid;
+    logic  protect;
+    logic  ptp;
+    port_t egress;
+    bt_t   departure;
+    bt_t   departure_adjusted;
+  } header_offer_t;
+
+  // Tail request held in a calendar queue
+  typedef struct packed {
+    bt_t        earliest;
+    bt_t        earliest_adjusted;
+    duration_t  duration;
+    logic       protect;
+    port_t      ingress;
+    seq_t       seq;
+    status_t    status;
+    cell_t      head_cell;
+    bank_t      start_bank;
+    frame_len_t length;
+    ts_t        sfd;
+    corr_t      correction;
+  } queued_t;
+
+  // Length times byte time, one product per byte time slice
+  function automatic products_t duration_products(frame_len_t length, byte_time_t byte_time);
+    products_t products;
+    logic [SLICES*SLICE_W-1:0] byte_time_wide;
+    byte_time_wide = (SLICES * SLICE_W)'(byte_time);
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      products[slice] = product_t'(length) * product_t'(byte_time_wide[slice*SLICE_W+:SLICE_W]);
+    end
+    return products;
+  endfunction
+
+  // Sum the slice products and the overhead time
+  function automatic duration_t duration_sum(products_t products, overhead_time_t overhead_time);
+    duration_t sum;
+    sum = duration_t'(overhead_time);
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      sum = sum + (duration_t'(products[slice]) << (slice * SLICE_W));
+    end
+    return sum;
+  endfunction
+
+  // Booking time widened to 2^-40 ns
+  function automatic fine_t bt_to_fine(bt_t value);
+    return {value, RESIDUE_W'(0)};
+  endfunction
+
+  // First request at or after the pointer
+  function automatic logic [NUM_PORTS-1:0] round_robin(logic [NUM_PORTS-1:0] request,
+                                                       port_t pointer);
+    logic [NUM_PORTS-1:0] pick;
+    logic found;
+    pick  = '0;
+    found = 1'b0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (!found && request[port] && port_t'(port) >= pointer) begin
+        pick[port] = 1'b1;
+        found = 1'b1;
+      end
+    end
+
+    // Wrap around to the lowest port
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (!found && request[port]) begin
+        pick[port] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic port_t one_hot_index(logic [NUM_PORTS-1:0] one_hot);
+    port_t index;
+    index = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (one_hot[port]) begin
+        index = index | port_t'(port);
+      end
+    end
+    return index;
+  endfunction
+
+  // Port after the given one
+  function automatic port_t next_port(port_t port);
+    return (int'(port) >= NUM_PORTS - 1) ? '0 : port + 1'b1;
+  endfunction
+
+endpackage

@@ -1,0 +1,540 @@
+// Egress calendar
+module hfg_calendar
+  import hfg_pkg::*;
+  import hfg_booker_pkg::*;
+#(
+    parameter port_t PORT = '0
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic           [NUM_PORTS-1:0] mode_calendar_tail_valid,
+    input  book_req_t      [NUM_PORTS-1:0] mode_calendar_tail,
+    output logic           [NUM_PORTS-1:0] calendar_mode_tail_ready,
+    input  header_offer_t  [          1:0] header_calendar_offer,
+    output logic                           calendar_header_take,
+    input  book_req_t      [          1:0] header_calendar_request,
+    input  fine_t          [          1:0] header_calendar_finish,
+    output logic           [          1:0] calendar_header_grant,
+    input  bt_t                            time_calendar_now,
+    input  bt_t                            time_calendar_setup,
+    input  byte_time_t                     time_calendar_byte_time,
+    input  bt_t                            booker_calendar_gap,
+    input  bt_t                            booker_calendar_horizon,
+    input  bt_t                            booker_calendar_horizon_ptp,
+    input  overhead_time_t                 booker_calendar_overhead_time,
+    output logic                           calendar_release_want,
+    input  logic                           release_calendar_grant,
+    output logic                           calendar_release_valid,
+    output release_req_t                   calendar_release,
+    output logic                           calendar_launch_valid,
+    output departure_t                     calendar_launch_departure,
+    input  logic                           launch_calendar_ready,
+    output booker_event_t                  calendar_stats_event
+);
+
+  // Request taken for a calendar step
+  typedef struct packed {
+    logic      header;
+    logic      late_stage;
+    logic      ptp;
+    bt_t       earliest;
+    bt_t       earliest_adjusted;
+    duration_t duration;
+  } step_request_t;
+
+  // Second intake stage
+  typedef struct packed {
+    book_req_t request;
+    bt_t       earliest_adjusted;
+    products_t products;
+  } intake_second_t;
+
+  // Tail request fields carried into the departure entry
+  typedef struct packed {
+    logic       protect;
+    port_t      ingress;
+    seq_t       seq;
+    status_t    status;
+    cell_t      head_cell;
+    bank_t      start_bank;
+    frame_len_t length;
+    ts_t        sfd;
+    corr_t      correction;
+  } payload_t;
+
+  // Intake arbitration
+  logic           [          NUM_PORTS-1:0] tail_request;
+  logic           [          NUM_PORTS-1:0] tail_protect;
+  logic           [          NUM_PORTS-1:0] tail_eligible;
+  logic           [          NUM_PORTS-1:0] tail_pick;
+  port_t                                    intake_pointer_q;
+  book_req_t                                picked_request;
+  logic                                     accept;
+  logic                                     drop;
+  logic                                     protected_space;
+  logic                                     best_effort_space;
+  logic           [                    1:0] protected_inflight;
+  logic           [                    1:0] best_effort_inflight;
+
+  // Intake pipeline
+  logic                                     first_valid_q;
+  book_req_t                                intake_first_q;
+  logic                                     second_valid_q;
+  intake_second_t                           intake_second_q;
+  queued_t                                  intake_queued;
+
+  // Queues
+  logic                                     protected_push;
+  logic                                     protected_valid;
+  logic                                     protected_take;
+  queued_t                                  protected_head;
+  logic           [  PROTECTED_COUNT_W-1:0] protected_count;
+  logic                                     best_effort_push;
+  logic                                     best_effort_valid;
+  logic                                     best_effort_take;
+  queued_t                                  best_effort_head;
+  logic           [BEST_EFFORT_COUNT_W-1:0] best_effort_count;
+  logic                                     pending_protected;
+  logic                                     pending_best_effort;
+
+  // Request selection
+  logic                                     step_free;
+  logic                                     departure_space;
+  logic                                     can_start;
+  logic           [                    1:0] header_ready;
+  logic           [                    1:0] header_protected;
+  logic           [                    1:0] header_best_effort;
+  logic           [                    1:0] take_header;
+  logic                                     start;
+  queued_t                                  tail_head;
+  step_request_t                            step_next;
+
+  // Candidate stage
+  logic                                     candidate_valid_q;
+  step_request_t                            step_q;
+  payload_t                                 payload_q;
+  fine_t                                    next_free_q;
+  bt_t                                      next_free;
+  residue_t                                 residue;
+  bt_t                                      offset;
+  bt_t                                      horizon_adjusted;
+  logic                                     early_before;
+  logic                                     early_equal;
+  logic                                     horizon_before;
+  logic                                     horizon_equal;
+  logic                                     early_below_horizon;
+  logic                                     pick_early;
+  logic                                     pick_horizon;
+  logic                                     header_fits;
+  fine_t                                    finish_early;
+  fine_t                                    finish_horizon;
+  fine_t                                    finish_next_free;
+  bt_t                                      start_next_free;
+
+  // Selection stage
+  logic                                     select_valid_q;
+  logic                                     select_header_q;
+  logic                                     select_late_stage_q;
+  logic                                     select_pick_early_q;
+  logic                                     select_pick_horizon_q;
+  logic                                     select_header_fits_q;
+  bt_t                                      select_horizon_q;
+  bt_t                                      select_start_next_free_q;
+  fine_t                                    select_finish_early_q;
+  fine_t                                    select_finish_horizon_q;
+  fine_t                                    select_finish_next_free_q;
+  logic                                     setup_met;
+  logic                                     grant;
+  logic                                     book_tail;
+  logic                                     push;
+  bt_t                                      tail_start;
+  fine_t                                    tail_finish;
+  // The header flag and egress of a header request are implied here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  book_req_t                                header_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fine_t                                    header_finish;
+  departure_t                               departure;
+  logic                                     behind_now;
+
+  // Departure queue
+  logic           [  DEPARTURE_COUNT_W-1:0] departure_count;
+
+  // Pick one tail request per cycle, round-robin over ingress ports
+  always_comb begin
+    for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
+      tail_request[ingress] = mode_calendar_tail_valid[ingress] &&
+          (mode_calendar_tail[ingress].egress == PORT);
+      tail_protect[ingress] = mode_calendar_tail[ingress].protect;
+    end
+  end
+
+  assign protected_inflight = 2'(first_valid_q && intake_first_q.protect) +
+      2'(second_valid_q && intake_second_q.request.protect);
+  assign best_effort_inflight = 2'(first_valid_q && !intake_first_q.protect) +
+      2'(second_valid_q && !intake_second_q.request.protect);
+  assign protected_space = (32'(protected_count) + 32'(protected_inflight)) < PROTECTED_DEPTH;
+  assign best_effort_space =
+      (32'(best_effort_count) + 32'(best_effort_inflight)) < BEST_EFFORT_DEPTH;
+
+  assign tail_eligible = tail_request & ((tail_protect & {NUM_PORTS{protected_space}}) |
+      (~tail_protect & {NUM_PORTS{best_effort_space || release_calendar_grant}}));
+  assign tail_pick = round_robin(tail_eligible, intake_pointer_q);
+  assign calendar_mode_tail_ready = tail_pick;
+  assign calendar_release_want = |(tail_request & ~tail_protect) && !best_effort_space;
+
+  always_comb begin
+    picked_request = '0;
+    for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
+      if (tail_pick[ingress]) begin
+        picked_request = picked_request | mode_calendar_tail[ingress];
+      end
+    end
+  end
+
+  assign accept = |tail_pick;
+  assign drop   = accept && !picked_request.protect && !best_effort_space;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_pointer_q <= '0;
+    end else if (accept) begin
+      intake_pointer_q <= next_port(one_hot_index(tail_pick));
+    end
+  end
+
+  // Release a dropped best-effort frame
+  assign calendar_release_valid = drop;
+  assign calendar_release.head_cell = picked_request.head_cell;
+  assign calendar_release.length = picked_request.length;
+
+  // Register the accepted request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid_q <= 1'b0;
+    end else begin
+      first_valid_q <= accept && !drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      intake_first_q <= picked_request;
+    end
+  end
+
+  // Multiply length by byte time and move earliest ahead of the PTP gap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_valid_q <= 1'b0;
+    end else begin
+      second_valid_q <= first_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_valid_q) begin
+      intake_second_q.request <= intake_first_q;
+      intake_second_q.products <= duration_products(intake_first_q.length, time_calendar_byte_time);
+      intake_second_q.earliest_adjusted <= intake_first_q.status.ptp_event ?
+          intake_first_q.earliest - booker_calendar_gap : intake_first_q.earliest;
+    end
+  end
+
+  // Sum the duration and queue by class
+  always_comb begin
+    intake_queued.earliest = intake_second_q.request.earliest;
+    intake_queued.earliest_adjusted = intake_second_q.earliest_adjusted;
+    intake_queued.duration = duration_sum(intake_second_q.products, booker_calendar_overhead_time);
+    intake_queued.protect = intake_second_q.request.protect;
+    intake_queued.ingress = intake_second_q.request.ingress;
+    intake_queued.seq = intake_second_q.request.seq;
+    intake_queued.status = intake_second_q.request.status;
+    intake_queued.head_cell = intake_second_q.request.head_cell;
+    intake_queued.start_bank = intake_second_q.request.start_bank;
+    intake_queued.length = intake_second_q.request.length;
+    intake_queued.sfd = intake_second_q.request.sfd;
+    intake_queued.correction = intake_second_q.request.correction;
+  end
+
+  assign protected_push   = second_valid_q && intake_second_q.request.protect;
+  assign best_effort_push = second_valid_q && !intake_second_q.request.protect;
+
+  // The queues' flags repeat their counts, and pushes are held to the space counted here.
+  /* verilator lint_off PINCONNECTEMPTY */
+  hfg_fifo #(
+      .WIDTH($bits(queued_t)),
+      .DEPTH(PROTECTED_DEPTH)
+  ) protected_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(protected_push),
+      .push_ready(),
+      .push_data (intake_queued),
+      .pop_valid (protected_valid),
+      .pop_ready (protected_take),
+      .pop_data  (protected_head),
+      .count     (protected_count),
+      .full      (),
+      .empty     ()
+  );
+
+  hfg_fifo #(
+      .WIDTH($bits(queued_t)),
+      .DEPTH(BEST_EFFORT_DEPTH)
+  ) best_effort_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(best_effort_push),
+      .push_ready(),
+      .push_data (intake_queued),
+      .pop_valid (best_effort_valid),
+      .pop_ready (best_effort_take),
+      .pop_data  (best_effort_head),
+      .count     (best_effort_count),
+      .full      (),
+      .empty     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Requests of each class still waiting for a booking
+  assign pending_protected = protected_valid || (first_valid_q &&
+      intake_first_q.protect) || (second_valid_q && intake_second_q.request.protect);
+  assign pending_best_effort = best_effort_valid || (first_valid_q &&
+      !intake_first_q.protect) || (second_valid_q &&
+      !intake_second_q.request.protect);
+
+  // Start a step when none is in its candidate cycle and the departure queue has room
+  assign step_free = !candidate_valid_q;
+  assign departure_space = (32'(departure_count) + 32'(select_valid_q)) < DEPARTURE_DEPTH;
+  assign can_start = step_free && departure_space;
+
+  // Header requests still able to get a grant from the next-free time known now
+  always_comb begin
+    for (int unsigned stage = 0; stage < 2; stage++) begin
+      header_ready[stage] = header_calendar_offer[stage].valid &&
+          (header_calendar_offer[stage].egress == PORT) &&
+          !bt_before(header_calendar_offer[stage].departure, next_free) &&
+          !(header_calendar_offer[stage].protect ? pending_protected : pending_best_effort);
+      header_protected[stage] = header_ready[stage] && header_calendar_offer[stage].protect;
+      header_best_effort[stage] = header_ready[stage] && !header_calendar_offer[stage].protect;
+    end
+  end
+
+  // Serve protected headers, protected tails, best-effort headers, then best-effort tails
+  always_comb begin
+    take_header = '0;
+    protected_take = 1'b0;
+    best_effort_take = 1'b0;
+    if (can_start) begin
+      if (header_protected[1]) begin
+        take_header[1] = 1'b1;
+      end else if (header_protected[0]) begin
+        take_header[0] = 1'b1;
+      end else if (protected_valid) begin
+        protected_take = 1'b1;
+      end else if (header_best_effort[1]) begin
+        take_header[1] = 1'b1;
+      end else if (header_best_effort[0]) begin
+        take_header[0] = 1'b1;
+      end else if (best_effort_valid) begin
+        best_effort_take = 1'b1;
+      end
+    end
+  end
+
+  assign calendar_header_take = take_header[0];
+  assign start = |take_header || protected_take || best_effort_take;
+
+  // The tail head is chosen by queue state alone to keep the compares off the wide path
+  assign tail_head = protected_valid ? protected_head : best_effort_head;
+
+  always_comb begin
+    step_next.header = |take_header;
+    step_next.late_stage = take_header[1];
+    step_next.duration = tail_head.duration;
+    if (take_header[1]) begin
+      step_next.ptp = header_calendar_offer[1].ptp;
+      step_next.earliest = header_calendar_offer[1].departure;
+      step_next.earliest_adjusted = header_calendar_offer[1].departure_adjusted;
+    end else if (take_header[0]) begin
+      step_next.ptp = header_calendar_offer[0].ptp;
+      step_next.earliest = header_calendar_offer[0].departure;
+      step_next.earliest_adjusted = header_calendar_offer[0].departure_adjusted;
+    end else begin
+      step_next.ptp = tail_head.status.ptp_event;
+      step_next.earliest = tail_head.earliest;
+      step_next.earliest_adjusted = tail_head.earliest_adjusted;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_valid_q <= 1'b0;
+    end else begin
+      candidate_valid_q <= start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      step_q <= step_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_free) begin
+      payload_q.protect <= tail_head.protect;
+      payload_q.ingress <= tail_head.ingress;
+      payload_q.seq <= tail_head.seq;
+      payload_q.status <= tail_head.status;
+      payload_q.head_cell <= tail_head.head_cell;
+      payload_q.start_bank <= tail_head.start_bank;
+      payload_q.length <= tail_head.length;
+      payload_q.sfd <= tail_head.sfd;
+      payload_q.correction <= tail_head.correction;
+    end
+  end
+
+  // Compute every candidate start and end side by side
+  assign {next_free, residue} = next_free_q;
+  assign offset = step_q.ptp ? booker_calendar_gap : '0;
+  assign horizon_adjusted = step_q.ptp ? booker_calendar_horizon_ptp : booker_calendar_horizon;
+
+  assign early_before = bt_before(step_q.earliest_adjusted, next_free);
+  assign early_equal = step_q.earliest_adjusted == next_free;
+  assign horizon_before = bt_before(horizon_adjusted, next_free);
+  assign horizon_equal = horizon_adjusted == next_free;
+  assign early_below_horizon = bt_before(step_q.earliest, booker_calendar_horizon);
+
+  assign pick_early = !early_before && !early_equal && !early_below_horizon;
+  assign pick_horizon = !horizon_before && !horizon_equal && early_below_horizon;
+  assign header_fits = !early_before && !(early_equal && (residue != '0));
+
+  assign finish_early = bt_to_fine(step_q.earliest) + fine_t'(step_q.duration);
+  assign finish_horizon = bt_to_fine(booker_calendar_horizon) + fine_t'(step_q.duration);
+  assign finish_next_free = next_free_q + fine_t'(step_q.duration) + bt_to_fine(offset);
+  assign start_next_free = next_free + offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid_q <= 1'b0;
+    end else begin
+      select_valid_q <= candidate_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (candidate_valid_q) begin
+      select_header_q <= step_q.header;
+      select_late_stage_q <= step_q.late_stage;
+      select_pick_early_q <= pick_early;
+      select_pick_horizon_q <= pick_horizon;
+      select_header_fits_q <= header_fits;
+      select_horizon_q <= booker_calendar_horizon;
+      select_start_next_free_q <= start_next_free;
+      select_finish_early_q <= finish_early;
+      select_finish_horizon_q <= finish_horizon;
+      select_finish_next_free_q <= finish_next_free;
+    end
+  end
+
+  // Select the booking and grant headers that the launcher can still meet
+  assign setup_met = !bt_before(step_q.earliest, time_calendar_setup);
+  assign grant = select_valid_q && select_header_q && select_header_fits_q && setup_met;
+  assign book_tail = select_valid_q && !select_header_q;
+  assign push = grant || book_tail;
+
+  always_comb begin
+    if (select_pick_early_q) begin
+      tail_start  = step_q.earliest;
+      tail_finish = select_finish_early_q;
+    end else if (select_pick_horizon_q) begin
+      tail_start  = select_horizon_q;
+      tail_finish = select_finish_horizon_q;
+    end else begin
+      tail_start  = select_start_next_free_q;
+      tail_finish = select_finish_next_free_q;
+    end
+  end
+
+  assign header_request = select_late_stage_q ? header_calendar_request[1] :
+      header_calendar_request[0];
+  assign header_finish = select_late_stage_q ? header_calendar_finish[1] :
+      header_calendar_finish[0];
+
+  assign calendar_header_grant[0] = grant && !select_late_stage_q;
+  assign calendar_header_grant[1] = grant && select_late_stage_q;
+
+  // Build the departure entry
+  always_comb begin
+    if (select_header_q) begin
+      departure.cut_through = 1'b1;
+      departure.protect = header_request.protect;
+      departure.ingress = header_request.ingress;
+      departure.seq = header_request.seq;
+      departure.status = header_request.status;
+      departure.head_cell = header_request.head_cell;
+      departure.start_bank = header_request.start_bank;
+      departure.length = header_request.length;
+      departure.start = header_request.earliest;
+      departure.sfd = header_request.sfd;
+      departure.correction = header_request.correction;
+    end else begin
+      departure.cut_through = 1'b0;
+      departure.protect = payload_q.protect;
+      departure.ingress = payload_q.ingress;
+      departure.seq = payload_q.seq;
+      departure.status = payload_q.status;
+      departure.head_cell = payload_q.head_cell;
+      departure.start_bank = payload_q.start_bank;
+      departure.length = payload_q.length;
+      departure.start = tail_start;
+      departure.sfd = payload_q.sfd;
+      departure.correction = payload_q.correction;
+    end
+    // No window is known yet, so the limit sits a half range ahead and never triggers
+    departure.guard_limit = departure.start + GUARD_OPEN;
+  end
+
+  // Update next-free, and pull it up to now when it falls behind so it never ages
+  assign behind_now = bt_before(next_free, time_calendar_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_free_q <= '0;
+    end else if (book_tail) begin
+      next_free_q <= tail_finish;
+    end else if (grant) begin
+      next_free_q <= header_finish;
+    end else if (behind_now) begin
+      next_free_q <= bt_to_fine(time_calendar_now);
+    end
+  end
+
+  // Departure queue to the launcher, pushed only into space counted at the start of a step
+  /* verilator lint_off PINCONNECTEMPTY */
+  hfg_fifo #(
+      .WIDTH($bits(departure_t)),
+      .DEPTH(DEPARTURE_DEPTH)
+  ) departure_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push),
+      .push_ready(),
+      .push_data (departure),
+      .pop_valid (calendar_launch_valid),
+      .pop_ready (launch_calendar_ready),
+      .pop_data  (calendar_launch_departure),
+      .count     (departure_count),
+      .full      (),
+      .empty     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Events
+  assign calendar_stats_event.queue_full_drop = drop;
+  assign calendar_stats_event.no_gap_drop = 1'b0;
+  assign calendar_stats_event.commit_refused = 1'b0;
+
+endmodule
