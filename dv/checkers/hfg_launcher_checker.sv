@@ -1,0 +1,211 @@
+// Egress port launcher checker
+module hfg_launcher_checker
+  import hfg_pkg::*;
+  import hfg_launch_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    // ports of the launcher
+    input logic                         booker_launch_valid,
+    input logic                         launch_booker_ready,
+    input logic                         launch_buffer_read_valid,
+    input read_req_t                    launch_buffer_read,
+    input logic                         buffer_launch_read_ready,
+    input logic                         launch_buffer_tap_attach,
+    input logic                         launch_buffer_tap_ready,
+    input logic                         launch_buffer_tap_discard,
+    input lt_t                          time_launch_lt,
+    input byte_time_t                   time_launch_byte_time,
+    input logic                         launch_tx_tvalid,
+    input logic                         tx_launch_tready,
+    input logic            [BEAT_W-1:0] launch_tx_tdata,
+    input logic            [KEEP_W-1:0] launch_tx_tkeep,
+    input logic                         launch_tx_tlast,
+    input launcher_event_t              launch_stats_event,
+    // internals of the launcher
+    input logic                         head_valid,
+    input slot_t                        head,
+    input logic                         launch,
+    input logic                         go,
+    input logic                         retire,
+    input launch_beat_t                 beat,
+    input beat_index_t                  beat_index,
+    input logic                         chunk_valid,
+    input logic                         chunk_pop,
+    input logic                         chunk_last,
+    input logic                         drain_stored,
+    input logic                         tap_idle,
+    input logic                         window_space
+);
+
+  localparam int unsigned TIME_W = LT_NS_W + FRAC_W + BYTE_TIME_FRAC_W - FRAC_W;
+  localparam int unsigned CHUNK_SHIFT = $clog2(CHUNK_BYTES);
+
+  typedef logic [TIME_W-1:0] fine_time_t;
+
+  function automatic fine_time_t fine(lt_t lt);
+    return {lt, (BYTE_TIME_FRAC_W - FRAC_W)'(0)};
+  endfunction
+
+  logic       frame_open_q;
+  logic       first_pending_q;
+  logic       first_presented_q;
+  bt_t        start_q;
+  logic       cut_through_q;
+  fine_time_t due_next_q;
+  fine_time_t due_present_q;
+  bt_t        now_previous_q;
+  int         chunk_index_q;
+  int         chunk_last_index;
+  bt_t        now;
+  fine_time_t beat_time;
+  logic       first_accept;
+  int         held_q;
+
+  assign now = lt_to_bt(time_launch_lt);
+  assign beat_time = fine_time_t'(time_launch_byte_time) << LANE_W;
+  assign first_accept = launch_tx_tvalid && tx_launch_tready && first_pending_q;
+
+  // Frame bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q <= 1'b0;
+      first_pending_q <= 1'b0;
+      first_presented_q <= 1'b0;
+      now_previous_q <= '0;
+    end else begin
+      now_previous_q <= now;
+      if (launch || go) frame_open_q <= !beat.last;
+      if (launch || first_accept) first_pending_q <= launch;
+      first_presented_q <= launch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      start_q <= head.start;
+      cut_through_q <= head.cut_through;
+    end
+    if (first_presented_q) begin
+      due_next_q <= fine(time_launch_lt) + beat_time;
+    end else if (go) begin
+      due_present_q <= due_next_q;
+      due_next_q <= due_next_q + beat_time;
+    end
+  end
+
+  // Departures taken and not yet retired
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 0;
+    end else begin
+      held_q <= held_q + int'(booker_launch_valid && launch_booker_ready) - int'(retire);
+    end
+  end
+
+  // Chunk count of the stored frame at the head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_index_q <= 0;
+    end else if (retire) begin
+      chunk_index_q <= 0;
+    end else if (chunk_pop && chunk_valid) begin
+      chunk_index_q <= chunk_index_q + 1;
+    end
+  end
+
+  assign chunk_last_index = int'((32'(head.length) - 1) >> CHUNK_SHIFT);
+
+  // TX holds a beat until the MAC takes it
+  a_tx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_tx_tvalid && !tx_launch_tready |=> launch_tx_tvalid &&
+      $stable(
+      launch_tx_tdata
+  ) && $stable(
+      launch_tx_tkeep
+  ) && $stable(
+      launch_tx_tlast
+  ));
+
+  a_tx_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_tx_tvalid && !launch_tx_tlast |-> launch_tx_tkeep == '1);
+
+  // No first beat before its booked start
+  a_no_early_start :
+  assert property (@(posedge clk) disable iff (!rst_n) first_presented_q |-> !bt_before(
+      now, start_q
+  ));
+
+  // A first beat taken more than a period after its start is counted late
+  a_late_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) first_accept && bt_before(
+      start_q, now_previous_q
+  ) |=> launch_stats_event.late_launch);
+
+  a_late_only_when_late :
+  assert property (@(posedge clk) disable iff (!rst_n) first_accept && !bt_before(
+      start_q, now_previous_q
+  ) |=> !launch_stats_event.late_launch || launch_stats_event.late_drop);
+
+  // One frame at a time
+  a_one_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> !frame_open_q);
+
+  a_follower_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> frame_open_q);
+
+  a_launch_with_head :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> head_valid);
+
+  // Follower beats of a cut-through frame keep their pacing
+  a_pacing :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      go
+  ) && cut_through_q |-> fine(
+      time_launch_lt
+  ) >= due_present_q);
+
+  // Chunks of a stored frame end exactly at its last chunk
+  a_chunk_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_pop && chunk_valid && !head.cut_through |->
+      chunk_last == (chunk_index_q == chunk_last_index));
+
+  a_chunk_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_stored && chunk_valid |-> chunk_pop);
+
+  a_stored_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (launch || go) && !head.cut_through |-> beat.last == (beat_index == head.last_beat));
+
+  // Every departure taken is retired once
+  a_held_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q >= 0 && held_q <= QUEUE_DEPTH);
+
+  a_retire_held :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> head_valid && held_q > 0);
+
+  a_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (held_q > 0));
+
+  // Requests and the tap
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_buffer_read_valid && !buffer_launch_read_ready |=> launch_buffer_read_valid &&
+      $stable(
+      launch_buffer_read
+  ));
+
+  a_attach_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_buffer_tap_attach |-> tap_idle);
+
+  a_discard_attached :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_buffer_tap_discard |-> !tap_idle);
+
+  a_tap_ready_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_buffer_tap_ready |-> window_space && !tap_idle);
+
+endmodule

@@ -1,0 +1,64 @@
+// Launch time compare
+module hfg_launch_compare
+  import hfg_pkg::*;
+  import hfg_launch_pkg::*;
+#(
+    parameter bit STRICT = 1'b0
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  bt_t  time_compare_bt_next,
+    input  bt_t  port_compare_stay,
+    input  bt_t  port_compare_move,
+    input  logic port_compare_retire,
+    // The upper bits of the current target were compared a cycle ahead.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bt_t  port_compare_target,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic compare_port_reached,
+    output logic compare_port_past
+);
+
+  bt_t               stay_difference;
+  bt_t               move_difference;
+  logic              stay_past_q;
+  logic              stay_near_q;
+  logic              move_past_q;
+  logic              move_near_q;
+  logic              retired_q;
+  logic              past;
+  logic              near;
+  logic [NEAR_W-1:0] fine;
+
+  // Order both candidate targets against the next cycle's time, one cycle ahead
+  // The full-width compare is registered, so the launch decision only waits for a short
+  // compare of the low bits, which is exact while the target is less than 128 ns ahead.
+  assign stay_difference = port_compare_stay - time_compare_bt_next;
+  assign move_difference = port_compare_move - time_compare_bt_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stay_past_q <= 1'b0;
+      stay_near_q <= 1'b0;
+      move_past_q <= 1'b0;
+      move_near_q <= 1'b0;
+      retired_q   <= 1'b0;
+    end else begin
+      stay_past_q <= stay_difference[BT_W-1];
+      stay_near_q <= stay_difference[BT_W-1:NEAR_W-1] == '0;
+      move_past_q <= move_difference[BT_W-1];
+      move_near_q <= move_difference[BT_W-1:NEAR_W-1] == '0;
+      retired_q   <= port_compare_retire;
+    end
+  end
+
+  // Pick the flags of the current head
+  assign past = retired_q ? move_past_q : stay_past_q;
+  assign near = retired_q ? move_near_q : stay_near_q;
+
+  // Finish the compare on the low bits
+  assign fine = time_compare_bt_next[NEAR_W-1:0] - port_compare_target[NEAR_W-1:0];
+  assign compare_port_reached = past || (near && !fine[NEAR_W-1] && (!STRICT || fine != '0));
+  assign compare_port_past = past;
+
+endmodule
