@@ -1,0 +1,1654 @@
+// Register, time base and statistics testbench
+module hfg_regs_tb;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import hfg_build_pkg::*;
+  import hfg_pkg::*;
+  import hfg_time_pkg::fine_incr_t;
+  import hfg_time_pkg::tod_step_t;
+
+  import "DPI-C" function longint hfg_header_value(input string name);
+
+  typedef logic [31:0] word_t;
+  typedef logic signed [127:0] wide_t;
+
+  localparam real CLOCK_PERIOD = 2.352;
+  localparam int unsigned APB_TIMEOUT = 32;
+  localparam int unsigned RING_DEPTH = 64;
+  localparam longint NS_SECOND = 1_000_000_000;
+  localparam wide_t TWO_32 = wide_t'(1) <<< 32;
+  localparam wide_t TWO_40 = wide_t'(1) <<< 40;
+  localparam wide_t TWO_80 = wide_t'(1) <<< 80;
+  localparam wide_t TOD_SPAN = (wide_t'(1) <<< (48 + 32)) * NS_SECOND;
+
+  // Access types of the register model
+  typedef enum int {
+    RW,
+    RO,
+    WO,
+    W1C
+  } access_e;
+
+  typedef struct {
+    string           name;
+    int              port;
+    word_t           reset;
+    access_e access;
+    word_t           mask;
+    bit              plain;
+  } register_t;
+
+  // ToD changes the monitor expects
+  typedef enum int {
+    JUMP_LOAD,
+    JUMP_STEP
+  } jump_e;
+
+  typedef struct {
+    jump_e kind;
+    tod_t  load;
+    wide_t step;
+  } jump_t;
+
+  // Clock, reset and APB
+  logic clk = 1'b0;
+  logic rst_n;
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] apb_paddr = '0;
+  logic [APB_DATA_W-1:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = '0;
+  logic [2:0] apb_pprot = '0;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+
+  // Events into the statistics
+  classifier_event_t [NUM_PORTS-1:0] class_event = '0;
+  buffer_event_t [NUM_PORTS-1:0] buffer_event = '0;
+  mode_event_t [NUM_PORTS-1:0] mode_event = '0;
+  booker_event_t [NUM_PORTS-1:0] booker_event = '0;
+  launcher_event_t [NUM_PORTS-1:0] launch_event = '0;
+  cell_count_t free_cells = cell_count_t'(NUM_CELLS);
+
+  // Wires between the three units
+  config_t regs_config;
+  logic regs_class_flow_write;
+  flow_t regs_class_flow_index;
+  flow_entry_t regs_class_flow_entry;
+  byte_time_t [NUM_PORTS-1:0] regs_time_byte_time;
+  logic [NUM_PORTS-1:0] regs_time_byte_time_write;
+  incr_t regs_time_incr;
+  logic regs_time_incr_write;
+  freq_t regs_time_freq;
+  logic regs_time_freq_write;
+  logic regs_time_tod_load;
+  tod_t regs_time_tod_load_value;
+  logic regs_time_tod_step;
+  tod_step_t regs_time_tod_step_value;
+  logic regs_time_convert_valid;
+  tod_t regs_time_convert_tod;
+  logic time_regs_convert_ready;
+  logic time_regs_convert_valid;
+  lt_t time_regs_convert_lt;
+  logic time_regs_convert_error;
+  fine_incr_t time_regs_incr;
+  logic time_regs_busy;
+  lt_t time_lt;
+  lt_t time_lt_next;
+  bt_t time_bt_now;
+  bt_t time_bt_next;
+  bt_t time_bt_setup;
+  bt_t time_bt_period;
+  byte_time_t [NUM_PORTS-1:0] time_byte_time;
+  tod_t time_tod;
+  ts_t time_mac_lt;
+  logic regs_stats_read_valid;
+  hfg_regs_pkg::counter_read_t regs_stats_read;
+  logic stats_regs_read_valid;
+  word_t stats_regs_read_data;
+  logic regs_stats_watermark_reset;
+  cell_count_t stats_regs_free_cells;
+  cell_count_t stats_regs_free_low;
+  hfg_regs_pkg::stats_error_t stats_regs_error;
+
+  // Testbench state
+  int errors = 0;
+  longint unsigned cycle = 0;
+  lt_t ring_lt[RING_DEPTH];
+  tod_t ring_tod[RING_DEPTH];
+  jump_t jumps[$];
+  bit tod_monitor_valid = 1'b0;
+  lt_t previous_lt;
+  tod_t previous_tod;
+  flow_t commit_index[$];
+  flow_entry_t commit_entry[$];
+  longint unsigned counter_model[NUM_PORTS][24];
+  int traffic_mode = 0;
+  int stream_port = 0;
+  int stream_counter = 0;
+  int stream_amount = 1;
+  classifier_event_t [NUM_PORTS-1:0] inject_class = '0;
+  buffer_event_t [NUM_PORTS-1:0] inject_buffer = '0;
+  booker_event_t [NUM_PORTS-1:0] inject_booker = '0;
+  launcher_event_t [NUM_PORTS-1:0] inject_launch = '0;
+
+  always #(CLOCK_PERIOD / 2.0) clk = ~clk;
+
+  hfg_regs u_regs (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .apb_psel                  (apb_psel),
+      .apb_penable               (apb_penable),
+      .apb_pwrite                (apb_pwrite),
+      .apb_paddr                 (apb_paddr),
+      .apb_pwdata                (apb_pwdata),
+      .apb_pstrb                 (apb_pstrb),
+      .apb_pprot                 (apb_pprot),
+      .apb_prdata                (apb_prdata),
+      .apb_pready                (apb_pready),
+      .apb_pslverr               (apb_pslverr),
+      .irq                       (irq),
+      .regs_config               (regs_config),
+      .regs_class_flow_write     (regs_class_flow_write),
+      .regs_class_flow_index     (regs_class_flow_index),
+      .regs_class_flow_entry     (regs_class_flow_entry),
+      .regs_time_byte_time       (regs_time_byte_time),
+      .regs_time_byte_time_write (regs_time_byte_time_write),
+      .regs_time_incr            (regs_time_incr),
+      .regs_time_incr_write      (regs_time_incr_write),
+      .regs_time_freq            (regs_time_freq),
+      .regs_time_freq_write      (regs_time_freq_write),
+      .regs_time_tod_load        (regs_time_tod_load),
+      .regs_time_tod_load_value  (regs_time_tod_load_value),
+      .regs_time_tod_step        (regs_time_tod_step),
+      .regs_time_tod_step_value  (regs_time_tod_step_value),
+      .regs_time_convert_valid   (regs_time_convert_valid),
+      .regs_time_convert_tod     (regs_time_convert_tod),
+      .time_regs_convert_ready   (time_regs_convert_ready),
+      .time_regs_convert_valid   (time_regs_convert_valid),
+      .time_regs_convert_lt      (time_regs_convert_lt),
+      .time_regs_convert_error   (time_regs_convert_error),
+      .time_regs_incr            (time_regs_incr),
+      .time_regs_busy            (time_regs_busy),
+      .time_lt                   (time_lt),
+      .time_tod                  (time_tod),
+      .time_byte_time            (time_byte_time),
+      .regs_stats_read_valid     (regs_stats_read_valid),
+      .regs_stats_read           (regs_stats_read),
+      .stats_regs_read_valid     (stats_regs_read_valid),
+      .stats_regs_read_data      (stats_regs_read_data),
+      .regs_stats_watermark_reset(regs_stats_watermark_reset),
+      .stats_regs_free_cells     (stats_regs_free_cells),
+      .stats_regs_free_low       (stats_regs_free_low),
+      .stats_regs_error          (stats_regs_error)
+  );
+
+  hfg_time_base u_time (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_time_byte_time      (regs_time_byte_time),
+      .regs_time_byte_time_write(regs_time_byte_time_write),
+      .regs_time_incr           (regs_time_incr),
+      .regs_time_incr_write     (regs_time_incr_write),
+      .regs_time_freq           (regs_time_freq),
+      .regs_time_freq_write     (regs_time_freq_write),
+      .regs_time_tod_load       (regs_time_tod_load),
+      .regs_time_tod_load_value (regs_time_tod_load_value),
+      .regs_time_tod_step       (regs_time_tod_step),
+      .regs_time_tod_step_value (regs_time_tod_step_value),
+      .regs_time_convert_valid  (regs_time_convert_valid),
+      .regs_time_convert_tod    (regs_time_convert_tod),
+      .time_regs_convert_ready  (time_regs_convert_ready),
+      .time_regs_convert_valid  (time_regs_convert_valid),
+      .time_regs_convert_lt     (time_regs_convert_lt),
+      .time_regs_convert_error  (time_regs_convert_error),
+      .time_regs_incr           (time_regs_incr),
+      .time_regs_busy           (time_regs_busy),
+      .time_lt                  (time_lt),
+      .time_lt_next             (time_lt_next),
+      .time_bt_now              (time_bt_now),
+      .time_bt_next             (time_bt_next),
+      .time_bt_setup            (time_bt_setup),
+      .time_bt_period           (time_bt_period),
+      .time_byte_time           (time_byte_time),
+      .time_tod                 (time_tod),
+      .time_mac_lt              (time_mac_lt)
+  );
+
+  hfg_stats u_stats (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .class_stats_event         (class_event),
+      .buffer_stats_event        (buffer_event),
+      .mode_stats_event          (mode_event),
+      .booker_stats_event        (booker_event),
+      .launch_stats_event        (launch_event),
+      .buffer_free_cells         (free_cells),
+      .regs_stats_read_valid     (regs_stats_read_valid),
+      .regs_stats_read           (regs_stats_read),
+      .stats_regs_read_valid     (stats_regs_read_valid),
+      .stats_regs_read_data      (stats_regs_read_data),
+      .regs_stats_watermark_reset(regs_stats_watermark_reset),
+      .stats_regs_free_cells     (stats_regs_free_cells),
+      .stats_regs_free_low       (stats_regs_free_low),
+      .stats_regs_error          (stats_regs_error)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks and helpers
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $error("%0t: %s", $time, message);
+    end
+  endfunction
+
+  function automatic longint header(string name);
+    longint value;
+    value = hfg_header_value(name);
+    if (value < 0) begin
+      errors++;
+      $error("register header lacks %s", name);
+    end
+    return value;
+  endfunction
+
+  // ToD as signed 2^-32 ns since the epoch
+  function automatic wide_t tod_linear(tod_t tod);
+    return ((wide_t'(tod.sec) * NS_SECOND + wide_t'(tod.ns)) <<< 32) + wide_t'(tod.frac);
+  endfunction
+
+  function automatic wide_t lt_linear(lt_t lt);
+    return (wide_t'(lt.ns) <<< 32) + wide_t'(lt.frac);
+  endfunction
+
+  function automatic tod_t tod_from_linear(wide_t linear);
+    tod_t  tod;
+    wide_t ns_total;
+    ns_total = linear >>> 32;
+    tod.frac = linear[31:0];
+    tod.sec  = TOD_SEC_W'(ns_total / NS_SECOND);
+    tod.ns   = TOD_NS_W'(ns_total % NS_SECOND);
+    return tod;
+  endfunction
+
+  // Effective increment at 2^-40 ns: rounded half up
+  function automatic wide_t model_incr(incr_t nominal, freq_t freq);
+    wide_t base;
+    base = wide_t'({nominal.ns, nominal.frac});
+    return (base <<< 8) + ((base * wide_t'($signed(freq)) + (wide_t'(1) <<< 31)) >>> 32);
+  endfunction
+
+  // Scaled byte time: rounded up at 2^-40 ns and saturated
+  function automatic wide_t model_byte_time(byte_time_t byte_time, freq_t freq);
+    wide_t scaled;
+    scaled = wide_t'(byte_time) +
+        ((wide_t'(byte_time) * wide_t'($signed(freq)) + TWO_40 - 1) >>> 40);
+    if (scaled >= TWO_40) scaled = TWO_40 - 1;
+    return scaled;
+  endfunction
+
+  // Record time every cycle and follow the ToD against LT
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      tod_monitor_valid <= 1'b0;
+    end else begin
+      ring_lt[cycle%RING_DEPTH]  <= time_lt;
+      ring_tod[cycle%RING_DEPTH] <= time_tod;
+      if (tod_monitor_valid) begin
+        wide_t lt_delta;
+        wide_t tod_delta;
+        lt_delta  = lt_linear(time_lt) - lt_linear(previous_lt);
+        tod_delta = tod_linear(time_tod) - tod_linear(previous_tod);
+        if (tod_delta < -(TOD_SPAN >>> 1)) tod_delta += TOD_SPAN;
+        if (tod_delta > (TOD_SPAN >>> 1)) tod_delta -= TOD_SPAN;
+        if (tod_delta != lt_delta) begin
+          if (jumps.size() == 0) begin
+            check(0, $sformatf(
+                  "unexpected ToD change %0d against LT %0d (%h to %h)",
+                  tod_delta,
+                  lt_delta,
+                  previous_tod,
+                  time_tod
+                  ));
+          end else begin
+            jump_t jump;
+            jump = jumps.pop_front();
+            if (jump.kind == JUMP_LOAD) begin
+              check(time_tod == jump.load, $sformatf(
+                    "ToD after load %h, expected %h", time_tod, jump.load));
+            end else begin
+              check(tod_delta - lt_delta == jump.step, $sformatf(
+                    "ToD step %0d, expected %0d", tod_delta - lt_delta, jump.step));
+            end
+          end
+        end
+      end
+      tod_monitor_valid <= 1'b1;
+      previous_lt       <= time_lt;
+      previous_tod      <= time_tod;
+    end
+  end
+
+  // Collect flow commits
+  always @(negedge clk) begin
+    if (rst_n && regs_class_flow_write) begin
+      commit_index.push_back(regs_class_flow_index);
+      commit_entry.push_back(regs_class_flow_entry);
+    end
+  end
+
+  // Drive statistics events, and single events that a test injects
+  always @(negedge clk) begin
+    class_event  <= inject_class;
+    buffer_event <= inject_buffer;
+    mode_event   <= '0;
+    booker_event <= inject_booker;
+    launch_event <= inject_launch;
+    inject_class  = '0;
+    inject_buffer = '0;
+    inject_booker = '0;
+    inject_launch = '0;
+    if (rst_n && traffic_mode == 1) begin
+      classifier_event_t [NUM_PORTS-1:0] class_next;
+      buffer_event_t [NUM_PORTS-1:0] buffer_next;
+      mode_event_t [NUM_PORTS-1:0] mode_next;
+      booker_event_t [NUM_PORTS-1:0] booker_next;
+      launcher_event_t [NUM_PORTS-1:0] launch_next;
+      logic [23:0] bits;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int counter = 0; counter < 24; counter++) begin
+          bits[counter] = ($urandom_range(7) == 0);
+        end
+        class_next[port] = '{
+            bits[0],
+            frame_len_t'($urandom_range(16383, 1)),
+            bits[2],
+            bits[3],
+            bits[4]
+        };
+        buffer_next[port] = '{bits[5], bits[6], bits[7]};
+        mode_next[port] = '{
+            bits[8],
+            bits[9],
+            bits[10],
+            bits[11],
+            bits[12],
+            bits[13],
+            bits[14],
+            bits[15]
+        };
+        booker_next[port] = '{bits[16], bits[17], bits[18]};
+        launch_next[port] = '{
+            bits[19],
+            frame_len_t'($urandom_range(16383, 1)),
+            bits[21],
+            bits[22],
+            bits[23]
+        };
+        for (int counter = 0; counter < 24; counter++) begin
+          if (counter == 1) begin
+            if (bits[0]) counter_model[port][1] += class_next[port].rx_bytes;
+          end else if (counter == 20) begin
+            if (bits[19]) counter_model[port][20] += launch_next[port].tx_bytes;
+          end else if (bits[counter]) begin
+            counter_model[port][counter]++;
+          end
+        end
+      end
+      class_event  <= class_next;
+      buffer_event <= buffer_next;
+      mode_event   <= mode_next;
+      booker_event <= booker_next;
+      launch_event <= launch_next;
+    end else if (rst_n && traffic_mode == 2) begin
+      classifier_event_t [NUM_PORTS-1:0] class_next;
+      launcher_event_t [NUM_PORTS-1:0] launch_next;
+      mode_event_t [NUM_PORTS-1:0] mode_next;
+      class_next  = '0;
+      launch_next = '0;
+      mode_next   = '0;
+      unique case (stream_counter)
+        1: begin
+          class_next[stream_port].rx_frame = 1'b1;
+          class_next[stream_port].rx_bytes = frame_len_t'(stream_amount);
+          counter_model[stream_port][0]++;
+          counter_model[stream_port][1] += longint'(stream_amount);
+        end
+        20: begin
+          launch_next[stream_port].tx_frame = 1'b1;
+          launch_next[stream_port].tx_bytes = frame_len_t'(stream_amount);
+          counter_model[stream_port][19]++;
+          counter_model[stream_port][20] += longint'(stream_amount);
+        end
+        default: begin
+          mode_next[stream_port].store_forward = 1'b1;
+          counter_model[stream_port][9]++;
+        end
+      endcase
+      class_event  <= class_next;
+      launch_event <= launch_next;
+      mode_event   <= mode_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // APB master
+
+  task automatic apb_transfer(input bit write, input int unsigned address, input word_t wdata,
+                              input logic [3:0] strb, output word_t rdata, output bit slverr,
+                              output int unsigned waits);
+    @(negedge clk);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = APB_ADDR_W'(address);
+    apb_pwdata  = wdata;
+    apb_pstrb   = strb;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    waits = 0;
+    while (!apb_pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > APB_TIMEOUT) begin
+        $fatal(1, "APB transfer to %h never completed", address);
+      end
+    end
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    @(negedge clk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input int unsigned address, input word_t data,
+                           input bit expect_error = 0, input logic [3:0] strb = 4'hF);
+    word_t       rdata;
+    bit          slverr;
+    int unsigned waits;
+    apb_transfer(1'b1, address, data, strb, rdata, slverr, waits);
+    check(slverr == expect_error, $sformatf(
+          "write %h to %h: PSLVERR %0d, expected %0d", data, address, slverr, expect_error));
+  endtask
+
+  task automatic apb_read(input int unsigned address, output word_t data,
+                          input bit expect_error = 0);
+    bit          slverr;
+    int unsigned waits;
+    apb_transfer(1'b0, address, '0, 4'h0, data, slverr, waits);
+    check(slverr == expect_error, $sformatf(
+          "read %h: PSLVERR %0d, expected %0d", address, slverr, expect_error));
+  endtask
+
+  task automatic expect_read(input int unsigned address, input word_t expected, input string what);
+    word_t data;
+    apb_read(address, data);
+    check(data == expected, $sformatf(
+          "%s at %h reads %h, expected %h", what, address, data, expected));
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Poll a status bit until it reads as the given value
+  task automatic wait_status(input word_t mask, input bit value, input string what);
+    word_t data;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      apb_read(header("TIME_STATUS"), data);
+      if (((data & mask) != 0) == value) return;
+    end
+    check(0, $sformatf("time status never showed %s", what));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Register model
+
+  function automatic int unsigned port_address(string name, int port);
+    return int'(header(name)) + port * int'(header("PORT_STRIDE"));
+  endfunction
+
+  function automatic int unsigned counter_address(int port, int counter, bit high);
+    return int'(header("COUNTER_BASE")) + port * int'(header("COUNTER_PORT_STRIDE")) +
+        counter * int'(header("COUNTER_STRIDE")) + (high ? int'(header("COUNTER_HI_OFFSET")) : 0);
+  endfunction
+
+  function automatic int unsigned model_address(register_t register);
+    return (register.port < 0) ? int'(header(register.name)) :
+        port_address(register.name, register.port);
+  endfunction
+
+  // Registers from the register map, with reset values, access types and writable bits
+  function automatic void build_model(ref register_t model[$]);
+    wide_t default_incr;
+    word_t reserve_mask;
+    default_incr = model_incr('{ns: 4'(header("TIME_INCR_NS_RESET")),
+                                frac: 32'(header("TIME_INCR_FRAC_RESET"))}, '0);
+    reserve_mask = word_t'((64'd1 << CELL_COUNT_W) - 1);
+    model.delete();
+    model.push_back('{"ID", -1, word_t'(header("ID_VALUE")), RO, '0, 1});
+    model.push_back('{"VERSION", -1, word_t'(header("VERSION_VALUE")), RO, '0, 1});
+    model.push_back('{"BUILD", -1, {16'(NUM_FLOWS), 8'(NUM_WINDOWS), 8'(NUM_PORTS)}, RO, '0, 1});
+    model.push_back('{"BUILD_CELLS", -1, {8'h00, 8'(NUM_PON_PATTERNS), 16'(NUM_CELLS)}, RO, '0, 1});
+    model.push_back('{"SCRATCH", -1, '0, RW, '1, 1});
+    model.push_back('{"ERROR_STATUS", -1, '0, W1C, 32'h3F, 0});
+    model.push_back('{"ERROR_ENABLE", -1, '0, RW, 32'h3F, 1});
+    model.push_back('{"CT_LATENCY", -1, word_t'(header("CT_LATENCY_MIN")), RW, '1, 0});
+    model.push_back('{"SF_LATENCY", -1, '0, RW, '1, 1});
+    model.push_back('{"MIN_LATENCY", -1, word_t'(header("MIN_LATENCY_RESET")), RW, '1, 1});
+    model.push_back('{"PTP_MARGIN", -1, word_t'(header("PTP_MARGIN_RESET")), RW, '1, 1});
+    model.push_back('{"GUARD_BAND", -1, '0, RW, '1, 1});
+    model.push_back('{"PROTECTED_RESERVE", -1, word_t'(header("PROTECTED_RESERVE_RESET")), RW,
+                    reserve_mask, 1});
+    model.push_back('{"CLASS_TABLE", -1, '0, RW, 32'hFFFF, 1});
+    model.push_back('{"TIME_INCR_FRAC", -1, word_t'(header("TIME_INCR_FRAC_RESET")), RW, '1, 0});
+    model.push_back('{"TIME_INCR_NS", -1, word_t'(header("TIME_INCR_NS_RESET")), RW, 32'hF, 0});
+    model.push_back('{"TIME_FREQ", -1, '0, RW, '1, 0});
+    model.push_back('{"TIME_STATUS", -1, '0, RO, '0, 0});
+    model.push_back('{"TIME_INCR_EFF_LO", -1, default_incr[31:0], RO, '0, 1});
+    model.push_back('{"TIME_INCR_EFF_HI", -1, word_t'(default_incr[63:32]), RO, '0, 1});
+    model.push_back('{"TIME_COMMAND", -1, '0, WO, '0, 0});
+    model.push_back('{"TOD_LOAD_FRAC", -1, '0, RW, '1, 1});
+    model.push_back('{"TOD_LOAD_NS", -1, '0, RW, 32'h3FFF_FFFF, 0});
+    model.push_back('{"TOD_LOAD_SEC_LO", -1, '0, RW, '1, 1});
+    model.push_back('{"TOD_LOAD_SEC_HI", -1, '0, RW, 32'hFFFF, 1});
+    model.push_back('{"TOD_STEP_FRAC", -1, '0, RW, '1, 1});
+    model.push_back('{"TOD_STEP_NS", -1, '0, RW, '1, 0});
+    model.push_back('{"SNAP_TOD_FRAC", -1, '0, RO, '0, 0});
+    model.push_back('{"SNAP_TOD_NS", -1, '0, RO, '0, 0});
+    model.push_back('{"SNAP_TOD_SEC_LO", -1, '0, RO, '0, 0});
+    model.push_back('{"SNAP_TOD_SEC_HI", -1, '0, RO, '0, 0});
+    model.push_back('{"SNAP_LT_FRAC", -1, '0, RO, '0, 0});
+    model.push_back('{"SNAP_LT_NS_LO", -1, '0, RO, '0, 0});
+    model.push_back('{"SNAP_LT_NS_HI", -1, '0, RO, '0, 0});
+    model.push_back('{"CONV_TOD_FRAC", -1, '0, RW, '1, 1});
+    model.push_back('{"CONV_TOD_NS", -1, '0, RW, 32'h3FFF_FFFF, 0});
+    model.push_back('{"CONV_TOD_SEC_LO", -1, '0, RW, '1, 1});
+    model.push_back('{"CONV_TOD_SEC_HI", -1, '0, RW, 32'hFFFF, 1});
+    model.push_back('{"CONV_LT_FRAC", -1, '0, RO, '0, 0});
+    model.push_back('{"CONV_LT_NS_LO", -1, '0, RO, '0, 0});
+    model.push_back('{"CONV_LT_NS_HI", -1, '0, RO, '0, 0});
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      model.push_back('{"PORT_CTRL", port, word_t'(header("PORT_CTRL_RESET")), RW, 32'h3F01, 1});
+      model.push_back('{"PORT_BYTE_TIME_LO", port, word_t'(header("PORT_BYTE_TIME_LO_RESET")), RW,
+                      '1, 0});
+      model.push_back('{"PORT_BYTE_TIME_HI", port, word_t'(header("PORT_BYTE_TIME_HI_RESET")), RW,
+                      32'hFF, 0});
+      model.push_back('{"PORT_INGRESS_LATENCY", port, '0, RW, '1, 1});
+      model.push_back('{"PORT_EGRESS_LATENCY", port, '0, RW, '1, 1});
+      model.push_back('{"PORT_SCALED_LO", port, word_t'(header("PORT_BYTE_TIME_LO_RESET")), RO, '0,
+                      0});
+      model.push_back('{"PORT_SCALED_HI", port, word_t'(header("PORT_BYTE_TIME_HI_RESET")), RO, '0,
+                      0});
+    end
+    model.push_back('{"FLOW_INDEX", -1, '0, RW, word_t'(NUM_FLOWS - 1), 1});
+    model.push_back('{"FLOW_DA_LO", -1, '0, RW, '1, 1});
+    model.push_back('{"FLOW_DA_HI", -1, '0, RW, 32'hFFFF, 1});
+    model.push_back('{"FLOW_MATCH", -1, '0, RW, 32'hFFFF_0FFF, 1});
+    model.push_back('{"FLOW_PORTS", -1, '0, RW, 32'h0F0F, 0});
+    model.push_back('{"FLOW_ACTION", -1, '0, RW, 32'h3FFF_0731, 0});
+    model.push_back('{"FLOW_COMMIT", -1, '0, WO, '0, 0});
+    model.push_back('{"FREE_CELLS", -1, word_t'(NUM_CELLS), RO, '0, 0});
+    model.push_back('{"FREE_CELLS_LOW", -1, word_t'(NUM_CELLS), RO, '0, 0});
+    model.push_back('{"STATS_COMMAND", -1, '0, WO, '0, 0});
+  endfunction
+
+  // RTL map entry for a header name
+  function automatic longint rtl_value(string name);
+    import hfg_regs_pkg::*;
+    case (name)
+      "ID": return ADDR_ID;
+      "VERSION": return ADDR_VERSION;
+      "BUILD": return ADDR_BUILD;
+      "BUILD_CELLS": return ADDR_BUILD_CELLS;
+      "SCRATCH": return ADDR_SCRATCH;
+      "ERROR_STATUS": return ADDR_ERROR_STATUS;
+      "ERROR_ENABLE": return ADDR_ERROR_ENABLE;
+      "CT_LATENCY": return ADDR_CT_LATENCY;
+      "SF_LATENCY": return ADDR_SF_LATENCY;
+      "MIN_LATENCY": return ADDR_MIN_LATENCY;
+      "PTP_MARGIN": return ADDR_PTP_MARGIN;
+      "GUARD_BAND": return ADDR_GUARD_BAND;
+      "PROTECTED_RESERVE": return ADDR_PROTECTED_RESERVE;
+      "CLASS_TABLE": return ADDR_CLASS_TABLE;
+      "TIME_INCR_FRAC": return ADDR_TIME_INCR_FRAC;
+      "TIME_INCR_NS": return ADDR_TIME_INCR_NS;
+      "TIME_FREQ": return ADDR_TIME_FREQ;
+      "TIME_STATUS": return ADDR_TIME_STATUS;
+      "TIME_INCR_EFF_LO": return ADDR_TIME_INCR_EFF_LO;
+      "TIME_INCR_EFF_HI": return ADDR_TIME_INCR_EFF_HI;
+      "TIME_COMMAND": return ADDR_TIME_COMMAND;
+      "TOD_LOAD_FRAC": return ADDR_TOD_LOAD_FRAC;
+      "TOD_LOAD_NS": return ADDR_TOD_LOAD_NS;
+      "TOD_LOAD_SEC_LO": return ADDR_TOD_LOAD_SEC_LO;
+      "TOD_LOAD_SEC_HI": return ADDR_TOD_LOAD_SEC_HI;
+      "TOD_STEP_FRAC": return ADDR_TOD_STEP_FRAC;
+      "TOD_STEP_NS": return ADDR_TOD_STEP_NS;
+      "SNAP_TOD_FRAC": return ADDR_SNAP_TOD_FRAC;
+      "SNAP_TOD_NS": return ADDR_SNAP_TOD_NS;
+      "SNAP_TOD_SEC_LO": return ADDR_SNAP_TOD_SEC_LO;
+      "SNAP_TOD_SEC_HI": return ADDR_SNAP_TOD_SEC_HI;
+      "SNAP_LT_FRAC": return ADDR_SNAP_LT_FRAC;
+      "SNAP_LT_NS_LO": return ADDR_SNAP_LT_NS_LO;
+      "SNAP_LT_NS_HI": return ADDR_SNAP_LT_NS_HI;
+      "CONV_TOD_FRAC": return ADDR_CONV_TOD_FRAC;
+      "CONV_TOD_NS": return ADDR_CONV_TOD_NS;
+      "CONV_TOD_SEC_LO": return ADDR_CONV_TOD_SEC_LO;
+      "CONV_TOD_SEC_HI": return ADDR_CONV_TOD_SEC_HI;
+      "CONV_LT_FRAC": return ADDR_CONV_LT_FRAC;
+      "CONV_LT_NS_LO": return ADDR_CONV_LT_NS_LO;
+      "CONV_LT_NS_HI": return ADDR_CONV_LT_NS_HI;
+      "PORT_CTRL": return ADDR_PORT_BASE + PORT_CTRL_OFFSET;
+      "PORT_BYTE_TIME_LO": return ADDR_PORT_BASE + PORT_BYTE_TIME_LO_OFFSET;
+      "PORT_BYTE_TIME_HI": return ADDR_PORT_BASE + PORT_BYTE_TIME_HI_OFFSET;
+      "PORT_INGRESS_LATENCY": return ADDR_PORT_BASE + PORT_INGRESS_LATENCY_OFFSET;
+      "PORT_EGRESS_LATENCY": return ADDR_PORT_BASE + PORT_EGRESS_LATENCY_OFFSET;
+      "PORT_SCALED_LO": return ADDR_PORT_BASE + PORT_SCALED_LO_OFFSET;
+      "PORT_SCALED_HI": return ADDR_PORT_BASE + PORT_SCALED_HI_OFFSET;
+      "PORT_STRIDE": return 1 << PORT_STRIDE_W;
+      "FLOW_INDEX": return ADDR_FLOW_INDEX;
+      "FLOW_DA_LO": return ADDR_FLOW_DA_LO;
+      "FLOW_DA_HI": return ADDR_FLOW_DA_HI;
+      "FLOW_MATCH": return ADDR_FLOW_MATCH;
+      "FLOW_PORTS": return ADDR_FLOW_PORTS;
+      "FLOW_ACTION": return ADDR_FLOW_ACTION;
+      "FLOW_COMMIT": return ADDR_FLOW_COMMIT;
+      "FREE_CELLS": return ADDR_FREE_CELLS;
+      "FREE_CELLS_LOW": return ADDR_FREE_CELLS_LOW;
+      "STATS_COMMAND": return ADDR_STATS_COMMAND;
+      "COUNTER_BASE": return ADDR_COUNTER_BASE;
+      "COUNTER_PORT_STRIDE": return 256;
+      "COUNTER_STRIDE": return 8;
+      "COUNTER_HI_OFFSET": return 4;
+      "NUM_COUNTERS": return NUM_COUNTERS;
+      "COUNTER_RX_BYTES": return COUNTER_RX_BYTES;
+      "COUNTER_TX_BYTES": return COUNTER_TX_BYTES;
+      "COUNTER_LATE_DROP": return COUNTER_LATE_DROP;
+      "WINDOW_BASE": return ADDR_WINDOW_BASE;
+      "WINDOW_LAST": return ADDR_WINDOW_LAST;
+      "PATTERN_BASE": return ADDR_PATTERN_BASE;
+      "PATTERN_LAST": return ADDR_PATTERN_LAST;
+      "ID_VALUE": return BLOCK_ID;
+      "VERSION_VALUE": return BLOCK_VERSION;
+      "PORT_CTRL_OVERHEAD_SHIFT": return PORT_CTRL_OVERHEAD_LSB;
+      "FLOW_MATCH_ETHERTYPE_SHIFT": return FLOW_MATCH_ETHERTYPE_LSB;
+      "FLOW_PORTS_EGRESS_SHIFT": return FLOW_PORTS_EGRESS_LSB;
+      "FLOW_ACTION_MODE_SHIFT": return FLOW_ACTION_MODE_LSB;
+      "FLOW_ACTION_CLASS_SHIFT": return FLOW_ACTION_CLASS_LSB;
+      "FLOW_ACTION_MAX_LEN_SHIFT": return FLOW_ACTION_MAX_LEN_LSB;
+      "CLASS_TABLE_CUT_THROUGH_SHIFT": return CLASS_TABLE_CUT_THROUGH_LSB;
+      "TIME_INCR_NS_RESET": return hfg_time_pkg::DEFAULT_INCR.ns;
+      "TIME_INCR_FRAC_RESET": return hfg_time_pkg::DEFAULT_INCR.frac;
+      "PORT_BYTE_TIME_LO_RESET": return hfg_time_pkg::DEFAULT_BYTE_TIME[31:0];
+      "PORT_BYTE_TIME_HI_RESET": return hfg_time_pkg::DEFAULT_BYTE_TIME[39:32];
+      "PORT_CTRL_RESET": return (longint'(DEFAULT_OVERHEAD) << PORT_CTRL_OVERHEAD_LSB) | 1;
+      "CT_LATENCY_MIN": return CT_LATENCY_MIN;
+      "TOD_STEP_NS_LIMIT": return hfg_time_pkg::STEP_NS_LIMIT;
+      "MIN_LATENCY_RESET": return DEFAULT_MIN_LATENCY;
+      "PTP_MARGIN_RESET": return DEFAULT_PTP_MARGIN;
+      "PROTECTED_RESERVE_RESET": return DEFAULT_PROTECTED_RESERVE;
+      "ERROR_LATE_LAUNCH": return 1 << 0;
+      "ERROR_COMMIT_REFUSED": return 1 << 1;
+      "ERROR_TAP_FAULT": return 1 << 2;
+      "ERROR_NO_CELL": return 1 << 3;
+      "ERROR_APB": return 1 << 4;
+      "ERROR_CONVERT_RANGE": return 1 << 5;
+      "TIME_COMMAND_LOAD": return 1 << TIME_COMMAND_LOAD_BIT;
+      "TIME_COMMAND_STEP": return 1 << TIME_COMMAND_STEP_BIT;
+      "TIME_COMMAND_SNAPSHOT": return 1 << TIME_COMMAND_SNAPSHOT_BIT;
+      "TIME_COMMAND_CONVERT": return 1 << TIME_COMMAND_CONVERT_BIT;
+      "TIME_STATUS_UPDATE_BUSY": return 1 << TIME_STATUS_UPDATE_BUSY_BIT;
+      "TIME_STATUS_CONVERT_BUSY": return 1 << TIME_STATUS_CONVERT_BUSY_BIT;
+      "TIME_STATUS_CONVERT_DONE": return 1 << TIME_STATUS_CONVERT_DONE_BIT;
+      "TIME_STATUS_CONVERT_ERROR": return 1 << TIME_STATUS_CONVERT_ERROR_BIT;
+      default: return -1;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_header_map();
+    string names[$];
+    hfg_regs_pkg::error_bits_t error_bits;
+    $display("[regs] header: compare every address and field with the RTL map");
+    names = '{
+        "ID",
+        "VERSION",
+        "BUILD",
+        "BUILD_CELLS",
+        "SCRATCH",
+        "ERROR_STATUS",
+        "ERROR_ENABLE",
+        "CT_LATENCY",
+        "SF_LATENCY",
+        "MIN_LATENCY",
+        "PTP_MARGIN",
+        "GUARD_BAND",
+        "PROTECTED_RESERVE",
+        "CLASS_TABLE",
+        "TIME_INCR_FRAC",
+        "TIME_INCR_NS",
+        "TIME_FREQ",
+        "TIME_STATUS",
+        "TIME_INCR_EFF_LO",
+        "TIME_INCR_EFF_HI",
+        "TIME_COMMAND",
+        "TOD_LOAD_FRAC",
+        "TOD_LOAD_NS",
+        "TOD_LOAD_SEC_LO",
+        "TOD_LOAD_SEC_HI",
+        "TOD_STEP_FRAC",
+        "TOD_STEP_NS",
+        "SNAP_TOD_FRAC",
+        "SNAP_TOD_NS",
+        "SNAP_TOD_SEC_LO",
+        "SNAP_TOD_SEC_HI",
+        "SNAP_LT_FRAC",
+        "SNAP_LT_NS_LO",
+        "SNAP_LT_NS_HI",
+        "CONV_TOD_FRAC",
+        "CONV_TOD_NS",
+        "CONV_TOD_SEC_LO",
+        "CONV_TOD_SEC_HI",
+        "CONV_LT_FRAC",
+        "CONV_LT_NS_LO",
+        "CONV_LT_NS_HI",
+        "PORT_CTRL",
+        "PORT_BYTE_TIME_LO",
+        "PORT_BYTE_TIME_HI",
+        "PORT_INGRESS_LATENCY",
+        "PORT_EGRESS_LATENCY",
+        "PORT_SCALED_LO",
+        "PORT_SCALED_HI",
+        "PORT_STRIDE",
+        "FLOW_INDEX",
+        "FLOW_DA_LO",
+        "FLOW_DA_HI",
+        "FLOW_MATCH",
+        "FLOW_PORTS",
+        "FLOW_ACTION",
+        "FLOW_COMMIT",
+        "FREE_CELLS",
+        "FREE_CELLS_LOW",
+        "STATS_COMMAND",
+        "COUNTER_BASE",
+        "COUNTER_PORT_STRIDE",
+        "COUNTER_STRIDE",
+        "COUNTER_HI_OFFSET",
+        "NUM_COUNTERS",
+        "COUNTER_RX_BYTES",
+        "COUNTER_TX_BYTES",
+        "COUNTER_LATE_DROP",
+        "WINDOW_BASE",
+        "WINDOW_LAST",
+        "PATTERN_BASE",
+        "PATTERN_LAST",
+        "ID_VALUE",
+        "VERSION_VALUE",
+        "PORT_CTRL_OVERHEAD_SHIFT",
+        "FLOW_MATCH_ETHERTYPE_SHIFT",
+        "FLOW_PORTS_EGRESS_SHIFT",
+        "FLOW_ACTION_MODE_SHIFT",
+        "FLOW_ACTION_CLASS_SHIFT",
+        "FLOW_ACTION_MAX_LEN_SHIFT",
+        "CLASS_TABLE_CUT_THROUGH_SHIFT",
+        "TIME_INCR_NS_RESET",
+        "TIME_INCR_FRAC_RESET",
+        "PORT_BYTE_TIME_LO_RESET",
+        "PORT_BYTE_TIME_HI_RESET",
+        "PORT_CTRL_RESET",
+        "CT_LATENCY_MIN",
+        "MIN_LATENCY_RESET",
+        "PTP_MARGIN_RESET",
+        "PROTECTED_RESERVE_RESET",
+        "ERROR_LATE_LAUNCH",
+        "ERROR_COMMIT_REFUSED",
+        "ERROR_TAP_FAULT",
+        "ERROR_NO_CELL",
+        "ERROR_APB",
+        "ERROR_CONVERT_RANGE",
+        "TIME_COMMAND_LOAD",
+        "TIME_COMMAND_STEP",
+        "TIME_COMMAND_SNAPSHOT",
+        "TIME_COMMAND_CONVERT",
+        "TIME_STATUS_UPDATE_BUSY",
+        "TIME_STATUS_CONVERT_BUSY",
+        "TIME_STATUS_CONVERT_DONE",
+        "TIME_STATUS_CONVERT_ERROR"
+    };
+    foreach (names[index]) begin
+      check(
+          header(names[index]) == rtl_value(names[index]), $sformatf(
+          "header %s is %h, RTL map %h", names[index], header(names[index]), rtl_value(names[index])
+          ));
+    end
+
+    // Error bit positions of the RTL struct
+    error_bits = '0;
+    error_bits.late_launch = 1'b1;
+    check(32'(error_bits) == 32'(header("ERROR_LATE_LAUNCH")), "late launch error bit");
+    error_bits = '0;
+    error_bits.convert_range = 1'b1;
+    check(32'(error_bits) == 32'(header("ERROR_CONVERT_RANGE")), "conversion error bit");
+    check(rtl_value("NUM_COUNTERS") == 24, "counter count");
+  endtask
+
+  task automatic test_reset_values(ref register_t model[$]);
+    $display("[regs] reset: read %0d registers and %0d counters", model.size(), NUM_PORTS * 24);
+    foreach (model[index]) begin
+      expect_read(model_address(model[index]), model[index].reset, $sformatf(
+                  "%s(%0d) reset", model[index].name, model[index].port));
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int counter = 0; counter < 24; counter++) begin
+        expect_read(counter_address(port, counter, 0), '0, "counter reset");
+        expect_read(counter_address(port, counter, 1), '0, "counter reset");
+      end
+    end
+  endtask
+
+  task automatic test_access(ref register_t model[$]);
+    word_t data;
+    word_t pattern;
+    $display("[regs] access: read-write, read-only and write-only behaviour");
+    foreach (model[index]) begin
+      int unsigned address;
+      address = model_address(model[index]);
+      unique case (model[index].access)
+        RW: begin
+          if (model[index].plain) begin
+            for (int round = 0; round < 3; round++) begin
+              pattern = (round == 0) ? '1 : (round == 1) ? '0 : $urandom();
+              apb_write(address, pattern);
+              expect_read(address, pattern & model[index].mask, $sformatf(
+                          "%s(%0d) after write %h", model[index].name, model[index].port, pattern));
+            end
+            apb_write(address, model[index].reset);
+          end
+        end
+        RO: begin
+          apb_read(address, data);
+          apb_write(address, ~data, 1'b1);
+          if (model[index].plain) begin
+            expect_read(address, data, $sformatf("%s after refused write", model[index].name));
+          end
+        end
+        WO: begin
+          expect_read(address, '0, $sformatf("%s reads as zero", model[index].name));
+        end
+        W1C: begin
+          apb_read(address, data);
+        end
+        default: ;
+      endcase
+    end
+
+    // Byte strobes
+    apb_write(header("SCRATCH"), 32'h1122_3344);
+    apb_write(header("SCRATCH"), 32'hAABB_CCDD, 0, 4'b0101);
+    expect_read(header("SCRATCH"), 32'h11BB_33DD, "strobed scratch");
+
+    // Clamp of the cut-through latency
+    apb_write(header("CT_LATENCY"), 0);
+    expect_read(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")), "clamped ct_latency");
+    apb_write(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")) - 1);
+    expect_read(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")), "clamped ct_latency");
+    apb_write(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")) + 1);
+    expect_read(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")) + 1, "ct_latency");
+    check(regs_config.ct_latency == latency_t'(header("CT_LATENCY_MIN")) + 1,
+          "ct_latency on the configuration");
+
+    // Values the units cannot take
+    apb_write(header("TOD_LOAD_NS"), 1_000_000_000, 1'b1);
+    apb_write(header("TOD_LOAD_NS"), 999_999_999);
+    expect_read(header("TOD_LOAD_NS"), 999_999_999, "largest load nanoseconds");
+    apb_write(header("TOD_LOAD_NS"), 0);
+    apb_write(header("CONV_TOD_NS"), 32'hFFFF_FFFF, 1'b1);
+    apb_write(header("TOD_STEP_NS"), word_t'(header("TOD_STEP_NS_LIMIT")) + 1, 1'b1);
+    apb_write(header("TOD_STEP_NS"), -word_t'(header("TOD_STEP_NS_LIMIT")) - 1, 1'b1);
+    apb_write(header("TOD_STEP_NS"), word_t'(header("TOD_STEP_NS_LIMIT")));
+    expect_read(header("TOD_STEP_NS"), word_t'(header("TOD_STEP_NS_LIMIT")), "largest step");
+    apb_write(header("TOD_STEP_NS"), -word_t'(header("TOD_STEP_NS_LIMIT")));
+    expect_read(header("TOD_STEP_NS"), -word_t'(header("TOD_STEP_NS_LIMIT")), "most negative step");
+    apb_write(header("TOD_STEP_NS"), 0);
+    apb_write(header("FLOW_PORTS"), word_t'(NUM_PORTS) << header("FLOW_PORTS_EGRESS_SHIFT"), 1'b1);
+    apb_write(header("FLOW_PORTS"), word_t'(NUM_PORTS), 1'b1);
+    apb_write(header("FLOW_PORTS"), word_t'(NUM_PORTS - 1) * 32'h101);
+    expect_read(header("FLOW_PORTS"), word_t'(NUM_PORTS - 1) * 32'h101, "flow ports");
+    apb_write(header("FLOW_PORTS"), 0);
+    apb_write(header("FLOW_ACTION"), 32'h30, 1'b1);
+    apb_write(header("TIME_COMMAND"), header("TIME_COMMAND_LOAD") | header("TIME_COMMAND_STEP"),
+              1'b1);
+    apb_write(header("TIME_INCR_FRAC"), 0);
+    apb_write(header("TIME_INCR_NS"), 0, 1'b1);
+    apb_write(header("TIME_INCR_FRAC"), word_t'(header("TIME_INCR_FRAC_RESET")));
+    expect_read(header("TIME_INCR_NS"), word_t'(header("TIME_INCR_NS_RESET")), "refused increment");
+  endtask
+
+  task automatic test_unmapped();
+    int unsigned addresses[$];
+    word_t data;
+    $display("[regs] unmapped: PSLVERR on gaps, missing ports and counters, table ranges");
+    apb_write(header("ERROR_STATUS"), '1);
+    expect_read(header("ERROR_STATUS"), '0, "error status after clear");
+    addresses = '{
+        32'h0014,
+        32'h005C,
+        32'h00FC,
+        32'h017C,
+        32'h01FC,
+        32'h021C,
+        32'h03FC,
+        32'h041C,
+        32'h07FC,
+        32'h080C,
+        32'h0FFC,
+        32'h2000,
+        32'h3FFC,
+        32'h9000,
+        32'hFFFC,
+        header("WINDOW_BASE"),
+        header("WINDOW_BASE") + 32'h1230,
+        header("WINDOW_LAST") - 3,
+        header("PATTERN_BASE"),
+        header("PATTERN_BASE") + 32'h0404,
+        header("PATTERN_LAST") - 3,
+        port_address("PORT_CTRL", NUM_PORTS),
+        counter_address(NUM_PORTS, 0, 0),
+        counter_address(0, 24, 0),
+        counter_address(0, 31, 1)
+    };
+    foreach (addresses[index]) begin
+      apb_read(addresses[index], data, 1'b1);
+      apb_write(addresses[index], 32'hDEAD_BEEF, 1'b1);
+    end
+    expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_APB")), "APB error recorded");
+    apb_write(header("ERROR_STATUS"), word_t'(header("ERROR_APB")));
+    expect_read(header("ERROR_STATUS"), '0, "APB error cleared");
+  endtask
+
+  task automatic test_wait_states();
+    word_t       data;
+    bit          slverr;
+    int unsigned waits;
+    $display("[regs] wait states: two for registers, five for counters");
+    apb_transfer(1'b0, header("ID"), '0, 4'h0, data, slverr, waits);
+    check(waits == 2, $sformatf("register read took %0d wait states", waits));
+    apb_transfer(1'b1, header("SCRATCH"), 32'h5, 4'hF, data, slverr, waits);
+    check(waits == 2, $sformatf("register write took %0d wait states", waits));
+    apb_transfer(1'b0, counter_address(0, 0, 0), '0, 4'h0, data, slverr, waits);
+    check(waits == 5, $sformatf("counter read took %0d wait states", waits));
+  endtask
+
+  task automatic flow_stage(input flow_t index, input flow_entry_t entry);
+    apb_write(header("FLOW_INDEX"), word_t'(index));
+    apb_write(header("FLOW_DA_LO"), entry.key.da[31:0]);
+    apb_write(header("FLOW_DA_HI"), word_t'(entry.key.da[47:32]));
+    apb_write(header("FLOW_MATCH"), {entry.key.ethertype, 4'h0, entry.key.vid});
+    apb_write(header("FLOW_PORTS"), (word_t'(entry.egress) << 8) | word_t'(entry.key.ingress));
+    apb_write(header("FLOW_ACTION"),
+              (word_t'(entry.max_len) << 16) |
+              (word_t'(entry.traffic_class) << 8) | (word_t'(entry.mode) << 4) |
+              word_t'(entry.valid));
+  endtask
+
+  function automatic flow_entry_t random_entry();
+    flow_entry_t entry;
+    entry.valid         = 1'($urandom_range(1));
+    entry.key.ingress   = port_t'($urandom_range(NUM_PORTS - 1));
+    entry.key.da        = {$urandom(), $urandom()};
+    entry.key.vid       = 12'($urandom());
+    entry.key.ethertype = 16'($urandom());
+    entry.egress        = port_t'($urandom_range(NUM_PORTS - 1));
+    entry.traffic_class = 3'($urandom());
+    entry.mode          = fwd_mode_e'($urandom_range(2));
+    entry.max_len       = 14'($urandom());
+    return entry;
+  endfunction
+
+  task automatic test_flow_commit();
+    flow_t       index;
+    flow_entry_t entry;
+    flow_entry_t later;
+    $display("[regs] flow: one commit writes one whole entry");
+    commit_index.delete();
+    commit_entry.delete();
+    for (int round = 0; round < 12; round++) begin
+      index = flow_t'($urandom_range(NUM_FLOWS - 1));
+      entry = random_entry();
+      flow_stage(index, entry);
+      wait_cycles(4);
+      check(commit_index.size() == 0, "flow entry written without a commit");
+      apb_write(header("FLOW_COMMIT"), 1);
+      wait_cycles(3);
+      check(commit_index.size() == 1, $sformatf(
+            "%0d flow writes for one commit", commit_index.size()));
+      if (commit_index.size() == 1) begin
+        check(commit_index[0] == index, "committed flow index");
+        check(commit_entry[0] == entry, $sformatf(
+              "committed entry %h, expected %h", commit_entry[0], entry));
+      end
+      commit_index.delete();
+      commit_entry.delete();
+
+      // Staging writes after the commit stay staged
+      later = random_entry();
+      apb_write(header("FLOW_DA_LO"), later.key.da[31:0]);
+      wait_cycles(4);
+      check(commit_index.size() == 0, "staging write reached the table");
+    end
+
+    // A commit whose strobes miss the commit bit does nothing
+    apb_write(header("FLOW_COMMIT"), 1, 0, 4'b1110);
+    wait_cycles(4);
+    check(commit_index.size() == 0, "commit without its strobe");
+    apb_write(header("FLOW_COMMIT"), 0);
+    wait_cycles(4);
+    check(commit_index.size() == 0, "commit of zero");
+  endtask
+
+  // Take a snapshot and check it against the cycle it came from
+  task automatic snapshot(output lt_t lt, output tod_t tod);
+    word_t words[7];
+    bit    found;
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_SNAPSHOT")));
+    apb_read(header("SNAP_TOD_FRAC"), words[0]);
+    apb_read(header("SNAP_TOD_NS"), words[1]);
+    apb_read(header("SNAP_TOD_SEC_LO"), words[2]);
+    apb_read(header("SNAP_TOD_SEC_HI"), words[3]);
+    apb_read(header("SNAP_LT_FRAC"), words[4]);
+    apb_read(header("SNAP_LT_NS_LO"), words[5]);
+    apb_read(header("SNAP_LT_NS_HI"), words[6]);
+    tod = '{sec: {words[3][15:0], words[2]}, ns: words[1][29:0], frac: words[0]};
+    lt = '{ns: {words[6][15:0], words[5]}, frac: words[4]};
+    found = 0;
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      if (ring_lt[slot] == lt) begin
+        found = 1;
+        check(ring_tod[slot] == tod, $sformatf(
+              "snapshot ToD %h is not of the LT cycle (%h)", tod, ring_tod[slot]));
+      end
+    end
+    check(found, $sformatf("snapshot LT %h matches no recent cycle", lt));
+  endtask
+
+  task automatic tod_load(input tod_t value);
+    jumps.push_back('{JUMP_LOAD, value, '0});
+    apb_write(header("TOD_LOAD_FRAC"), value.frac);
+    apb_write(header("TOD_LOAD_NS"), word_t'(value.ns));
+    apb_write(header("TOD_LOAD_SEC_LO"), value.sec[31:0]);
+    apb_write(header("TOD_LOAD_SEC_HI"), word_t'(value.sec[47:32]));
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_LOAD")));
+    wait_cycles(6);
+    check(jumps.size() == 0, "ToD load did not land");
+    jumps.delete();
+  endtask
+
+  task automatic tod_step(input int signed ns, input word_t frac);
+    wide_t step;
+    step = (wide_t'(ns) <<< 32) + wide_t'(frac);
+    jumps.push_back('{JUMP_STEP, '0, step});
+    apb_write(header("TOD_STEP_FRAC"), frac);
+    apb_write(header("TOD_STEP_NS"), ns);
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_STEP")));
+    wait_cycles(6);
+    check(jumps.size() == 0, "ToD step did not land");
+    jumps.delete();
+  endtask
+
+  // Load, then step six cycles later, with the monitor checking both changes
+  task automatic largest_step(input tod_t value, input int signed ns, input word_t frac);
+    jumps.push_back('{JUMP_LOAD, value, '0});
+    jumps.push_back('{JUMP_STEP, '0, (wide_t'(ns) <<< 32) + wide_t'(frac)});
+    apb_write(header("TOD_STEP_FRAC"), frac);
+    apb_write(header("TOD_STEP_NS"), ns);
+    apb_write(header("TOD_LOAD_FRAC"), value.frac);
+    apb_write(header("TOD_LOAD_NS"), word_t'(value.ns));
+    apb_write(header("TOD_LOAD_SEC_LO"), value.sec[31:0]);
+    apb_write(header("TOD_LOAD_SEC_HI"), word_t'(value.sec[47:32]));
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_LOAD")));
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_STEP")));
+    wait_cycles(6);
+    check(jumps.size() == 0, "load and step did not land");
+    jumps.delete();
+  endtask
+
+  task automatic test_tod();
+    lt_t  lt;
+    tod_t tod;
+    tod_t value;
+    $display("[regs] ToD: snapshots, load, rollover and steps");
+    for (int round = 0; round < 4; round++) begin
+      snapshot(lt, tod);
+      wait_cycles($urandom_range(40));
+    end
+
+    // Load just before a second and roll over
+    value = '{sec: 48'h1234_5678_9ABC, ns: 30'(NS_SECOND - 500), frac: 32'h8000_0000};
+    tod_load(value);
+    wait_cycles(400);
+    snapshot(lt, tod);
+    check(tod.sec == value.sec + 1, $sformatf("seconds after rollover %h", tod.sec));
+    check(tod.ns < 1000, $sformatf("nanoseconds after rollover %0d", tod.ns));
+
+    // Steps inside a second, across a second forward and backward, and negative fractions
+    tod_step(3, 32'h4000_0000);
+    tod_step(-1, 32'hC000_0000);
+    tod_step(750_000_000, 32'h1);
+    tod_step(-int'(header("TOD_STEP_NS_LIMIT")), 32'h0);
+    value = '{sec: 48'h0000_0000_1000, ns: 30'(NS_SECOND - 30), frac: 32'h0};
+    tod_load(value);
+    tod_step(100, 32'h0);
+    snapshot(lt, tod);
+    check(tod.sec == value.sec + 1, "step across a second forward");
+    value = '{sec: 48'h0000_0000_2000, ns: 30'd20, frac: 32'h0};
+    tod_load(value);
+    tod_step(-200, 32'h0);
+    snapshot(lt, tod);
+    check(tod.sec == value.sec - 1, "step across a second backward");
+    // The largest steps landing at the two ends of a second, a few cycles after a load
+    largest_step('{sec: 48'h0000_0000_3000, ns: 30'(NS_SECOND - 15), frac: 32'hFFFF_FFFF},
+                 int'(header("TOD_STEP_NS_LIMIT")), 32'hFFFF_FFFF);
+    largest_step('{sec: 48'h0000_0000_4000, ns: 30'd0, frac: 32'h0}, -int'(header(
+                 "TOD_STEP_NS_LIMIT")), 32'h0);
+    value = '{sec: 48'hFFFF_FFFF_FFFF, ns: 30'(NS_SECOND - 1), frac: 32'hFFFF_FFFF};
+    tod_load(value);
+    wait_cycles(10);
+    tod_step(0, 32'h0000_0001);
+    check(jumps.size() == 0, "all ToD changes landed");
+  endtask
+
+  task automatic set_freq(input freq_t freq);
+    apb_write(header("TIME_FREQ"), word_t'(freq));
+    wait_status(word_t'(header("TIME_STATUS_UPDATE_BUSY")), 1'b0, "update done");
+    wait_cycles(8);
+  endtask
+
+  task automatic set_byte_time(input int port, input byte_time_t byte_time);
+    apb_write(port_address("PORT_BYTE_TIME_LO", port), byte_time[31:0]);
+    apb_write(port_address("PORT_BYTE_TIME_HI", port), word_t'(byte_time[39:32]));
+  endtask
+
+  // Check the effective increment, every scaled byte time and the LT rate over some cycles
+  task automatic check_rate(input incr_t nominal, input freq_t freq,
+                            input byte_time_t byte_times[NUM_PORTS], input int unsigned cycles);
+    wide_t increment;
+    wide_t measured;
+    wide_t ideal;
+    wide_t error;
+    word_t low;
+    word_t high;
+    lt_t   start;
+    lt_t   finish;
+    real   error_ns;
+    increment = model_incr(nominal, freq);
+    apb_read(header("TIME_INCR_EFF_LO"), low);
+    apb_read(header("TIME_INCR_EFF_HI"), high);
+    check({high, low} == 64'(increment), $sformatf(
+          "effective increment %h, model %h", {high, low}, increment));
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      wide_t scaled;
+      scaled = model_byte_time(byte_times[port], freq);
+      apb_read(port_address("PORT_SCALED_LO", port), low);
+      apb_read(port_address("PORT_SCALED_HI", port), high);
+      check({high[7:0], low} == 40'(scaled), $sformatf(
+            "port %0d scaled byte time %h, model %h (byte time %h, freq %0d)",
+            port,
+            {
+              high[7:0], low
+            },
+            scaled,
+            byte_times[port],
+            $signed(
+                freq
+            )
+            ));
+      check(time_byte_time[port] == 40'(scaled), "scaled byte time output");
+    end
+
+    // LT over a number of cycles against the rounded increment and the exact rate
+    @(negedge clk);
+    start = time_lt;
+    repeat (cycles) @(negedge clk);
+    finish   = time_lt;
+    measured = lt_linear(finish) - lt_linear(start);
+    error    = (measured <<< 8) - wide_t'(cycles) * increment;
+    check(error < 256 && error > -256, $sformatf(
+          "LT advanced %0d over %0d cycles, rounded increment gives %0d",
+          measured,
+          cycles,
+          (wide_t'(cycles) * increment) >>> 8
+          ));
+    ideal = wide_t'(cycles) * wide_t'({nominal.ns, nominal.frac}) *
+        (TWO_40 + wide_t'($signed(freq)));
+    error = (measured <<< 40) - ideal;
+    error_ns = real'(error) / (2.0 ** 72);
+    check(error_ns < 0.1 && error_ns > -0.1, $sformatf(
+          "LT is %e ns from exact after %0d cycles", error_ns, cycles));
+    $display("[regs] rate: freq %0d over %0d cycles, LT is %e ns from the exact time",
+             $signed(freq), cycles, error_ns);
+  endtask
+
+  task automatic test_frequency(input bit long_run);
+    incr_t      nominal;
+    byte_time_t byte_times[NUM_PORTS];
+    freq_t      freqs     [        $];
+    $display("[regs] frequency: effective increment, scaled byte times and LT rate");
+    nominal = '{ns: 4'(header("TIME_INCR_NS_RESET")), frac: 32'(header("TIME_INCR_FRAC_RESET"))};
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      unique case (port % 4)
+        0:
+        byte_times[port] =
+            40'(header("PORT_BYTE_TIME_HI_RESET") << 32 | header("PORT_BYTE_TIME_LO_RESET"));
+        1: byte_times[port] = 40'hFF_FFFF_FFFF;
+        2: byte_times[port] = 40'h0;
+        default: byte_times[port] = 40'({$urandom(), $urandom()});
+      endcase
+      set_byte_time(port, byte_times[port]);
+    end
+    freqs = '{
+        32'sd219902326,
+        -32'sd219902326,
+        32'sd1,
+        -32'sd1,
+        32'sh7FFF_FFFF,
+        32'sh8000_0000,
+        freq_t'($urandom()),
+        32'sd0
+    };
+    foreach (freqs[index]) begin
+      set_freq(freqs[index]);
+      check_rate(nominal, freqs[index], byte_times, (long_run && index == 0) ? 1_000_000 : 5000);
+    end
+
+    // A new nominal increment, committed by its nanosecond word
+    nominal = '{ns: 4'd3, frac: 32'h1234_5679};
+    apb_write(header("TIME_INCR_FRAC"), nominal.frac);
+    apb_write(header("TIME_INCR_NS"), word_t'(nominal.ns));
+    set_freq(-32'sd12345);
+    check_rate(nominal, -32'sd12345, byte_times, 3000);
+
+    // Back to the defaults
+    nominal = '{ns: 4'(header("TIME_INCR_NS_RESET")), frac: 32'(header("TIME_INCR_FRAC_RESET"))};
+    apb_write(header("TIME_INCR_FRAC"), nominal.frac);
+    apb_write(header("TIME_INCR_NS"), word_t'(nominal.ns));
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      byte_times[port] =
+          40'(header("PORT_BYTE_TIME_HI_RESET") << 32 | header("PORT_BYTE_TIME_LO_RESET"));
+      set_byte_time(port, byte_times[port]);
+    end
+    set_freq('0);
+    check_rate(nominal, '0, byte_times, 1000);
+  endtask
+
+  // Convert a ToD and compare with LT + (ToD - sampled ToD)
+  task automatic convert(input tod_t target, input bit expect_error);
+    word_t status;
+    word_t words[3];
+    lt_t result;
+    wide_t expected;
+    apb_write(header("CONV_TOD_FRAC"), target.frac);
+    apb_write(header("CONV_TOD_NS"), word_t'(target.ns));
+    apb_write(header("CONV_TOD_SEC_LO"), target.sec[31:0]);
+    apb_write(header("CONV_TOD_SEC_HI"), word_t'(target.sec[47:32]));
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_CONVERT")));
+    wait_status(word_t'(header("TIME_STATUS_CONVERT_DONE")), 1'b1, "conversion done");
+    apb_read(header("TIME_STATUS"), status);
+    check(((status & word_t'(header("TIME_STATUS_CONVERT_ERROR"))) != 0) == expect_error, $sformatf(
+          "conversion error flag %h", status));
+    if (!expect_error) begin
+      apb_read(header("CONV_LT_FRAC"), words[0]);
+      apb_read(header("CONV_LT_NS_LO"), words[1]);
+      apb_read(header("CONV_LT_NS_HI"), words[2]);
+      result = '{ns: {words[2][15:0], words[1]}, frac: words[0]};
+      expected = lt_linear(ring_lt[(cycle-1)%RING_DEPTH]) + tod_linear(target) -
+          tod_linear(ring_tod[(cycle-1)%RING_DEPTH]);
+      expected = expected & (TWO_80 - 1);
+      check(result == lt_t'(expected[79:0]), $sformatf(
+            "converted LT %h, model %h", result, expected[79:0]));
+    end
+  endtask
+
+  task automatic test_conversion();
+    lt_t   lt;
+    tod_t  now;
+    wide_t base;
+    $display("[regs] conversion: ToD to LT");
+    tod_load('{sec: 48'h0000_1234_5678, ns: 30'd123_456_789, frac: 32'h9ABC_DEF0});
+    wait_cycles(20);
+    snapshot(lt, now);
+    base = tod_linear(now);
+    convert(tod_from_linear(base + (wide_t'(5_000_000_123) <<< 32) + 77), 0);
+    convert(tod_from_linear(base - (wide_t'(3_000_000_000) <<< 32)), 0);
+    convert(tod_from_linear(base + 32'h8000_0000), 0);
+    convert(now, 0);
+    convert('{sec: now.sec + 48'h7FFF_FFFF, ns: 30'd5, frac: 32'h0}, 0);
+    convert('{sec: now.sec - 48'h8000_0000, ns: 30'd5, frac: 32'h0}, 0);
+    apb_write(header("ERROR_STATUS"), '1);
+    convert('{sec: now.sec + 48'h8000_0000, ns: 30'd5, frac: 32'h0}, 1);
+    expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_CONVERT_RANGE")),
+                "conversion range error");
+    apb_write(header("ERROR_STATUS"), '1);
+
+    // A second request while one runs is refused
+    apb_write(header("CONV_TOD_SEC_LO"), now.sec[31:0]);
+    apb_write(header("CONV_TOD_SEC_HI"), word_t'(now.sec[47:32]));
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_CONVERT")));
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_CONVERT")), 1'b1);
+    wait_status(word_t'(header("TIME_STATUS_CONVERT_DONE")), 1'b1, "conversion done");
+    apb_write(header("ERROR_STATUS"), '1);
+  endtask
+
+  task automatic test_interrupt();
+    $display("[regs] interrupt: sticky errors, enable and W1C");
+    apb_write(header("ERROR_STATUS"), '1);
+    apb_write(header("ERROR_ENABLE"), '0);
+    inject_launch[NUM_PORTS-1].late_launch = 1'b1;
+    counter_model[NUM_PORTS-1][22]++;
+    wait_cycles(5);
+    check(!irq, "interrupt while disabled");
+    expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_LATE_LAUNCH")), "late launch error");
+    apb_write(header("ERROR_ENABLE"), word_t'(header("ERROR_LATE_LAUNCH")));
+    wait_cycles(2);
+    check(irq, "interrupt when enabled");
+    apb_write(header("ERROR_STATUS"), word_t'(header("ERROR_LATE_LAUNCH")));
+    wait_cycles(2);
+    check(!irq, "interrupt after clear");
+
+    // Other sources
+    inject_booker[0].commit_refused = 1'b1;
+    inject_buffer[NUM_PORTS-1].tap_fault = 1'b1;
+    counter_model[0][18]++;
+    counter_model[NUM_PORTS-1][7]++;
+    wait_cycles(2);
+    inject_buffer[0].no_cell_drop = 1'b1;
+    counter_model[0][5]++;
+    wait_cycles(5);
+    expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_COMMIT_REFUSED") | header(
+                "ERROR_TAP_FAULT") | header("ERROR_NO_CELL")), "error sources");
+    apb_write(header("ERROR_ENABLE"), 32'h3F);
+    wait_cycles(2);
+    check(irq, "interrupt from any enabled source");
+    apb_write(header("ERROR_STATUS"), word_t'(header("ERROR_TAP_FAULT")), 0, 4'b0001);
+    expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_COMMIT_REFUSED") | header(
+                "ERROR_NO_CELL")), "partial clear");
+    apb_write(header("ERROR_STATUS"), '1);
+    wait_cycles(2);
+    check(!irq, "interrupt after clearing all");
+
+    // An event in the cycle of its clear stays set; the injection lands with the setup phase
+    @(negedge clk);
+    #(CLOCK_PERIOD / 4.0);
+    inject_buffer[0].tap_fault = 1'b1;
+    counter_model[0][7]++;
+    apb_write(header("ERROR_STATUS"), word_t'(header("ERROR_TAP_FAULT")));
+    expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_TAP_FAULT")), "event against clear");
+    apb_write(header("ERROR_STATUS"), '1);
+    apb_write(header("ERROR_ENABLE"), '0);
+  endtask
+
+  task automatic read_counter(input int port, input int counter, output longint unsigned value);
+    word_t low;
+    word_t high;
+    apb_read(counter_address(port, counter, 0), low);
+    apb_read(counter_address(port, counter, 1), high);
+    value = {high, low};
+  endtask
+
+  task automatic check_counters(input string what);
+    longint unsigned value;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int counter = 0; counter < 24; counter++) begin
+        read_counter(port, counter, value);
+        check(value == counter_model[port][counter], $sformatf(
+              "%s: port %0d counter %0d reads %0d, model %0d",
+              what,
+              port,
+              counter,
+              value,
+              counter_model[port][counter]
+              ));
+      end
+    end
+  endtask
+
+  task automatic test_counters(input bit long_run);
+    longint unsigned lower_bound;
+    longint unsigned upper_bound;
+    longint unsigned value;
+    int unsigned     reads;
+    $display("[regs] statistics: random events on every port");
+    traffic_mode = 1;
+    wait_cycles(3000);
+    traffic_mode = 0;
+    wait_cycles(6);
+    check_counters("random events");
+
+    // Carries out of the low parts
+    $display("[regs] statistics: carries of event and byte counters");
+    stream_port    = NUM_PORTS - 1;
+    stream_counter = 9;
+    traffic_mode   = 2;
+    wait_cycles(66_000);
+    stream_counter = 1;
+    stream_amount  = 16383;
+    wait_cycles(1100);
+    traffic_mode = 0;
+    wait_cycles(6);
+    check_counters("carries");
+
+    // Low word latches high word while a byte counter crosses 2^32
+    if (long_run) begin
+      $display("[regs] statistics: 64-bit reads while a byte counter crosses 2^32");
+      stream_port    = 0;
+      stream_counter = 20;
+      stream_amount  = 16383;
+      traffic_mode   = 2;
+      while (counter_model[0][20] < 64'h1_0000_0000 - 64'd600 * 16383) @(negedge clk);
+      reads = 0;
+      while (counter_model[0][20] < 64'h1_0000_0000 + 64'd600 * 16383) begin
+        word_t low;
+        word_t high;
+        lower_bound = counter_model[0][20];
+        apb_read(counter_address(0, 20, 0), low);
+        upper_bound = counter_model[0][20];
+        wait_cycles($urandom_range(3));
+        apb_read(counter_address(0, 20, 1), high);
+        value = {high, low};
+        check(value >= lower_bound && value <= upper_bound, $sformatf(
+              "64-bit read %h outside %h..%h", value, lower_bound, upper_bound));
+        reads++;
+      end
+      traffic_mode = 0;
+      wait_cycles(6);
+      check(reads > 20, "reads across the carry");
+      check_counters("after the 2^32 crossing");
+
+      // Read in the one cycle where the carry into bit 32 is still pending
+      $display("[regs] statistics: 64-bit read against a pending carry into the high word");
+      stream_port    = NUM_PORTS - 1;
+      stream_counter = 1;
+      stream_amount  = 16383;
+      traffic_mode   = 2;
+      while (counter_model[NUM_PORTS-1][1] < 64'h1_0000_0000 - 64'd20 * 16383) @(negedge clk);
+      traffic_mode = 0;
+      while (counter_model[NUM_PORTS-1][1] < 64'h0_FFFF_FFFF) begin
+        longint unsigned amount;
+        amount = 64'h0_FFFF_FFFF - counter_model[NUM_PORTS-1][1];
+        if (amount > 16383) amount = 16383;
+        @(negedge clk);
+        #(CLOCK_PERIOD / 4.0);
+        inject_class[NUM_PORTS-1] = '{1'b1, frame_len_t'(amount), 1'b0, 1'b0, 1'b0};
+        counter_model[NUM_PORTS-1][0]++;
+        counter_model[NUM_PORTS-1][1] += amount;
+      end
+      wait_cycles(4);
+      fork
+        begin
+          word_t low;
+          word_t high;
+          apb_read(counter_address(NUM_PORTS - 1, 1, 0), low);
+          apb_read(counter_address(NUM_PORTS - 1, 1, 1), high);
+          check({high, low} == 64'h1_0000_0000, $sformatf(
+                "read against pending carry %h", {high, low}));
+        end
+        begin
+          // The event must reach the counter as the read samples it, three cycles after setup
+          @(negedge clk);
+          #(CLOCK_PERIOD / 4.0);
+          inject_class[NUM_PORTS-1] = '{1'b1, frame_len_t'(1), 1'b0, 1'b0, 1'b0};
+          counter_model[NUM_PORTS-1][0]++;
+          counter_model[NUM_PORTS-1][1] += 1;
+        end
+      join
+      wait_cycles(6);
+      check_counters("after the pending carry");
+    end
+
+    // Free-cell level and low watermark
+    $display("[regs] statistics: free cells and low watermark");
+    free_cells = cell_count_t'(NUM_CELLS - 100);
+    wait_cycles(3);
+    free_cells = cell_count_t'(NUM_CELLS - 300);
+    wait_cycles(3);
+    free_cells = cell_count_t'(NUM_CELLS - 50);
+    wait_cycles(3);
+    expect_read(header("FREE_CELLS"), word_t'(NUM_CELLS - 50), "free cells");
+    expect_read(header("FREE_CELLS_LOW"), word_t'(NUM_CELLS - 300), "low watermark");
+    apb_write(header("STATS_COMMAND"), 1);
+    wait_cycles(2);
+    expect_read(header("FREE_CELLS_LOW"), word_t'(NUM_CELLS - 50), "watermark after reset");
+    free_cells = cell_count_t'(NUM_CELLS);
+  endtask
+
+  // Reset in mid-transfer and mid-traffic, then access in the first cycle after it
+  task automatic test_reset_in_traffic(ref register_t model[$]);
+    word_t       data;
+    int unsigned waits;
+    $display("[regs] reset: in mid-transfer and mid-traffic, then an access right after");
+    apb_write(header("SCRATCH"), 32'hCAFE_F00D);
+    apb_write(header("TIME_FREQ"), 32'h0100_0000);
+    traffic_mode = 1;
+    @(negedge clk);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b1;
+    apb_paddr   = APB_ADDR_W'(header("SCRATCH"));
+    apb_pwdata  = 32'h1111_1111;
+    apb_pstrb   = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    #(CLOCK_PERIOD / 4.0);
+    rst_n = 1'b0;
+    for (int index = 0; index < 6; index++) begin
+      @(negedge clk);
+      check(!apb_pready, "PREADY during reset");
+    end
+    traffic_mode = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int counter = 0; counter < 24; counter++) counter_model[port][counter] = 0;
+    end
+    jumps.delete();
+
+    // The master still holds its access phase as reset ends
+    apb_pwrite = 1'b0;
+    apb_paddr  = APB_ADDR_W'(header("SCRATCH"));
+    rst_n      = 1'b1;
+    waits      = 0;
+    while (!apb_pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > APB_TIMEOUT) $fatal(1, "access after reset never completed");
+    end
+    check(apb_prdata == '0 && !apb_pslverr, $sformatf("scratch after reset %h", apb_prdata));
+    @(negedge clk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    check(time_lt.ns < 64'd200, "LT restarted");
+    foreach (model[index]) begin
+      if (model[index].plain) begin
+        expect_read(model_address(model[index]), model[index].reset, $sformatf(
+                    "%s(%0d) after reset", model[index].name, model[index].port));
+      end
+    end
+    expect_read(header("TIME_FREQ"), '0, "frequency word after reset");
+    expect_read(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")), "ct_latency after reset");
+    check_counters("after reset");
+
+    // A setup phase in the very first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(2);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+    apb_paddr   = APB_ADDR_W'(header("ID"));
+    rst_n       = 1'b1;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    waits = 0;
+    while (!apb_pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > APB_TIMEOUT) $fatal(1, "first access after reset never completed");
+    end
+    check(apb_prdata == word_t'(header("ID_VALUE")) && waits == 2, $sformatf(
+          "first access after reset read %h with %0d wait states", apb_prdata, waits));
+    @(negedge clk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequence
+
+  initial begin
+    register_t model    [$];
+    bit        long_run;
+    // Give reset a falling edge whatever the start value
+    rst_n = 1'b1;
+    #(CLOCK_PERIOD / 8.0);
+    rst_n    = 1'b0;
+    long_run = !$test$plusargs("short");
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int counter = 0; counter < 24; counter++) counter_model[port][counter] = 0;
+    end
+    $display("[regs] start: %0d ports, %0d flows, %0d cells", NUM_PORTS, NUM_FLOWS, NUM_CELLS);
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    build_model(model);
+    test_header_map();
+    test_reset_values(model);
+    test_wait_states();
+    test_access(model);
+    test_unmapped();
+    test_flow_commit();
+    test_tod();
+    test_frequency(long_run);
+    test_conversion();
+    test_interrupt();
+    test_counters(long_run);
+    test_reset_in_traffic(model);
+
+    wait_cycles(10);
+    if (errors == 0) begin
+      $display("[regs] all checks passed after %0d cycles", cycle);
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

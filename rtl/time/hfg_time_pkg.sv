@@ -1,0 +1,61 @@
+// Time base constants
+package hfg_time_pkg;
+
+  import hfg_pkg::*;
+
+  // Internal time resolution of 2^-40 ns
+  localparam int unsigned HIDDEN_W = 8;
+  localparam int unsigned FINE_FRAC_W = FRAC_W + HIDDEN_W;
+  localparam int unsigned FINE_INCR_W = INCR_NS_W + FINE_FRAC_W;
+
+  // Counter split: low part holds the increment, high part takes one carry
+  localparam int unsigned LOW_W = FINE_INCR_W;
+  localparam int unsigned LT_HIGH_W = LT_NS_W - INCR_NS_W;
+  localparam int unsigned FINE_LT_W = LT_NS_W + FINE_FRAC_W;
+  localparam int unsigned TOD_NS_HIGH_W = TOD_NS_W - INCR_NS_W;
+  localparam int unsigned SECOND_HIGH = NS_PER_SECOND >> INCR_NS_W;
+
+  // Signed sums of the ToD high part
+  localparam int unsigned TOD_ADD_W = TOD_NS_HIGH_W + 3;
+  localparam int unsigned TOD_SUM_W = TOD_NS_HIGH_W + 4;
+
+  // Phase step in whole nanoseconds. With an increment of up to 16 ns added, the stepped time
+  // then needs at most one second of correction.
+  localparam int unsigned STEP_NS_W = 32;
+  localparam int unsigned STEP_NS_LIMIT = NS_PER_SECOND - (1 << INCR_NS_W) - 1;
+
+  // Shared multiplier
+  localparam int unsigned SCALE_A_W = BYTE_TIME_W;
+  localparam int unsigned SCALE_DIGIT_W = 4;
+  localparam int unsigned SCALE_STEPS = FREQ_W / SCALE_DIGIT_W;
+  localparam int unsigned SCALE_ACC_W = SCALE_A_W + 6;
+  localparam int unsigned SCALE_STEP_W = $clog2(SCALE_STEPS + 1);
+
+  // Conversion range in whole seconds
+  localparam int unsigned CONVERT_SECONDS_W = 32;
+
+  // Effective increment at 2^-40 ns
+  typedef logic [FINE_INCR_W-1:0] fine_incr_t;
+
+  // Phase step: signed nanoseconds plus an unsigned 2^-32 ns fraction
+  typedef struct packed {
+    logic signed [STEP_NS_W-1:0] ns;
+    logic [FRAC_W-1:0]           frac;
+  } tod_step_t;
+
+  // Reset values shared by the registers and the time base
+  localparam incr_t DEFAULT_INCR = '{ns: INCR_NS_W'(2), frac: 32'h5A5A_5A58};
+  localparam fine_incr_t DEFAULT_FINE_INCR = {DEFAULT_INCR, HIDDEN_W'(0)};
+  localparam byte_time_t DEFAULT_BYTE_TIME = 40'h51_EB85_1EB9;
+
+  // Fine LT that the lead counter holds a number of increments after reset
+  function automatic logic [FINE_LT_W-1:0] fine_lt_after(int unsigned increments);
+    return FINE_LT_W'(DEFAULT_FINE_INCR) * FINE_LT_W'(increments);
+  endfunction
+
+  // LT a number of increments after reset
+  function automatic lt_t lt_after(int unsigned increments);
+    return lt_t'((LT_NS_W + FRAC_W)'(DEFAULT_INCR) * (LT_NS_W + FRAC_W)'(increments));
+  endfunction
+
+endpackage
