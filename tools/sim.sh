@@ -22,7 +22,13 @@ case "$simulator" in
   poppy)
     poppy sim --lint-only --timescale "$timescale" -f "$filelist" --top "$top" \
       >"$dir/build.log" 2>&1 || exit 2
-    poppy sim --threads 1 --timescale "$timescale" -f "$filelist" --top "$top" --seed "$seed" "$@" \
+    # Random start state of the design when the test asks for it
+    random_init=()
+    if [ -n "${RANDOM_INIT:-}" ]; then
+      random_init=(--two-state="random:$RANDOM_INIT" --two-state-module hfg_top)
+    fi
+    poppy sim --threads 1 --timescale "$timescale" -f "$filelist" --top "$top" --seed "$seed" \
+      "${random_init[@]}" "$@" \
       >"$dir/sim.log" 2>&1 || exit 1
     ;;
   verilator)

@@ -8,7 +8,7 @@ module hfg_crc32_checker #(
 
   // The module has no clock, so the check is a deferred immediate assertion
   always_comb begin
-    if (beat_valid) begin
+    if (beat_valid === 1'b1) begin
       keep_contiguous :
       assert final ((beat_keep & (beat_keep + 1'b1)) == '0)
       else $error("keep %b is not contiguous from byte 0", beat_keep);

@@ -36,12 +36,19 @@ def read_tests(path):
             sys.exit(f"{path}:{number}: test {name} listed twice")
         if not seed.isdigit() or int(seed) == 0:
             sys.exit(f"{path}:{number}: seed must be a positive integer")
+        options = {}
+        rest = fields[5:]
+        while rest and "=" in rest[0] and rest[0].split("=", 1)[0] in ("random_init", "check"):
+            key, value = rest.pop(0).split("=", 1)
+            options[key] = value
         tests[name] = {
             "filelist": filelist,
             "top": top,
             "plusargs": [] if plusargs == "-" else plusargs.split(","),
             "seed": seed,
-            "prepare": fields[5:],
+            "random_init": options.get("random_init", ""),
+            "check": options.get("check", ""),
+            "prepare": rest,
         }
     return tests
 
@@ -57,11 +64,11 @@ def read_known(path, tests):
     return known
 
 
-def run_command(command, log, timeout):
+def run_command(command, log, timeout, environment=None):
     """Run a command in its own process group; return its exit code, or None on time-out."""
     with open(log, "w") as out:
         process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=environment)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -95,7 +102,8 @@ def run_test(name, test, args):
     plusargs = [arg.replace("{dir}", str(directory)) for arg in test["plusargs"]]
     command = ["tools/sim.sh", args.simulator, str(directory), filelist, test["top"],
                test["seed"], *plusargs]
-    code = run_command(command, directory / "run.log", left())
+    environment = dict(os.environ, RANDOM_INIT=test["random_init"])
+    code = run_command(command, directory / "run.log", left(), environment)
     sim_log = directory / "sim.log"
     if code is None:
         return "TIMEOUT", f"after {args.timeout} s, see {sim_log}"
@@ -104,6 +112,15 @@ def run_test(name, test, args):
     if code == 3:
         return "NOBUILD", f"see {directory}/run.log"
     passed_marker = sim_log.exists() and MARKER in sim_log.read_text(errors="replace")
+    if code == 0 and passed_marker and test["check"]:
+        # Check the captured output with the test's own script
+        check_code = run_command([sys.executable, test["check"], str(directory)],
+                                 directory / "check.log", left())
+        if check_code is None:
+            return "TIMEOUT", f"while checking, see {directory}/check.log"
+        if check_code != 0:
+            return "FAIL", f"output check failed, see {directory}/check.log"
+        return "PASS", ""
     if code == 0 and passed_marker:
         return "PASS", ""
     if code == 0:
