@@ -27,3 +27,5 @@ dv/checkers/hfg_cell_buffer_checker.sv
 dv/checkers/hfg_cell_buffer_free_checker.sv
 dv/checkers/hfg_cell_buffer_staging_checker.sv
 dv/checkers/hfg_cell_buffer_bind.sv
+dv/checkers/hfg_booker_table_checker.sv
+dv/checkers/hfg_booker_tracker_checker.sv

@@ -11,6 +11,10 @@ rtl/pon/hfg_pon_table.sv
 rtl/pon/hfg_pon_issue.sv
 rtl/pon/hfg_pon_sched.sv
 rtl/booker/hfg_booker_pkg.sv
+rtl/booker/hfg_best_effort_queue.sv
+rtl/booker/hfg_window_table.sv
+rtl/booker/hfg_window_tracker.sv
+rtl/booker/hfg_window_check.sv
 rtl/booker/hfg_calendar.sv
 rtl/booker/hfg_booker.sv
 rtl/mode/hfg_mode_pkg.sv

@@ -3,26 +3,42 @@ module hfg_booker_calendar_checker
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 candidate_valid_q,
-    input logic                                 push,
-    input logic                                 book_tail,
-    input logic                                 grant,
-    input departure_t                           departure,
-    input fine_t                                tail_finish,
-    input fine_t                                header_finish,
-    input bt_t                                  select_horizon_q,
-    input fine_t                                next_free_q,
-    input bt_t                                  time_calendar_now,
-    input bt_t                                  time_calendar_setup,
-    input logic       [                    1:0] calendar_header_grant,
-    input logic                                 protected_push,
-    input logic       [  PROTECTED_COUNT_W-1:0] protected_count,
-    input logic                                 best_effort_push,
-    input logic       [BEST_EFFORT_COUNT_W-1:0] best_effort_count,
-    input logic       [  DEPARTURE_COUNT_W-1:0] departure_count
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    candidate_valid_q,
+    input logic                                    push,
+    input logic                                    book_tail,
+    input logic                                    grant,
+    input departure_t                              departure,
+    input fine_t                                   tail_finish,
+    input fine_t                                   header_finish,
+    input bt_t                                     select_horizon_q,
+    input fine_t                                   next_free_q,
+    input bt_t                                     time_calendar_now,
+    input bt_t                                     time_calendar_setup,
+    input logic          [                    1:0] calendar_header_grant,
+    input logic                                    protected_push,
+    input logic          [  PROTECTED_COUNT_W-1:0] protected_count,
+    input logic                                    best_effort_push,
+    input logic          [BEST_EFFORT_COUNT_W-1:0] best_effort_count,
+    input logic          [  DEPARTURE_COUNT_W-1:0] departure_count,
+    input logic                                    start,
+    input logic                                    best_effort_take,
+    input logic                                    best_effort_valid,
+    input logic                                    best_effort_pop,
+    input logic                                    select_valid_q,
+    input logic                                    select_protect_q,
+    input logic                                    select_best_effort_q,
+    input logic                                    hold_valid_q,
+    input bt_t                                     hold_stop_q,
+    input window_view_t                            tracker_calendar_view,
+    input booker_event_t                           calendar_stats_event
 );
+
+  window_t window_current_q;
+  window_t window_next_q;
+  logic    best_effort_booking;
+  fine_t   booking_finish;
 
   logic [1:0] settled_q;
   logic booked_q;
@@ -59,6 +75,128 @@ module hfg_booker_calendar_checker
       last_end_q   <= time_calendar_now;
     end
   end
+
+  // Windows the step was taken against
+  always_ff @(posedge clk) begin
+    if (start) begin
+      window_current_q <= tracker_calendar_view.current;
+      window_next_q <= tracker_calendar_view.next;
+    end
+  end
+
+  assign best_effort_booking = (book_tail && select_best_effort_q) || (grant && !select_protect_q);
+  assign booking_finish = book_tail ? tail_finish : header_finish;
+
+  // Best-effort bookings stay clear of every guarded window
+  best_effort_clear_of_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_effort_booking && window_current_q.valid |->
+      !fine_before(
+      bt_to_fine(window_current_q.guard), booking_finish
+  ) || !bt_before(
+      departure.start, window_current_q.stop
+  ))
+  else
+    $error(
+        "best-effort booking at %h ends at %h, after the window start minus guard %h",
+        $sampled(
+            departure.start
+        ),
+        $sampled(
+            booking_finish[FINE_W-1-:BT_W]
+        ),
+        $sampled(
+            window_current_q.guard
+        )
+    );
+
+  best_effort_clear_of_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_effort_booking && window_next_q.valid |->
+      !fine_before(
+      bt_to_fine(window_next_q.guard), booking_finish
+  ) || !bt_before(
+      departure.start, window_next_q.stop
+  ))
+  else
+    $error(
+        "best-effort booking at %h ends at %h, after the next window start minus guard %h",
+        $sampled(
+            departure.start
+        ),
+        $sampled(
+            booking_finish[FINE_W-1-:BT_W]
+        ),
+        $sampled(
+            window_next_q.guard
+        )
+    );
+
+  // The launch may be a period late and must still clear the guard band
+  best_effort_period_margin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_effort_booking && window_current_q.valid |->
+      !fine_before(
+      bt_to_fine(window_current_q.limit), booking_finish
+  ) || !bt_before(
+      departure.start, window_current_q.stop
+  ))
+  else
+    $error(
+        "best-effort booking at %h within a period of the guard band", $sampled(departure.start)
+    );
+
+  protected_guard_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && departure.protect |-> departure.guard_limit == departure.start + GUARD_OPEN)
+  else $error("protected booking at %h carries a guard limit", $sampled(departure.start));
+
+  // Deferral
+  held_request_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_effort_take && hold_valid_q |-> !bt_before(
+      $past(time_calendar_setup), hold_stop_q
+  ))
+  else $error("deferred best-effort request taken before its window could close");
+
+  held_request_after_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_tail && select_best_effort_q && hold_valid_q |-> !bt_before(
+      departure.start, hold_stop_q
+  ))
+  else
+    $error(
+        "deferred best-effort booking at %h before the window end %h",
+        $sampled(
+            departure.start
+        ),
+        $sampled(
+            hold_stop_q
+        )
+    );
+
+  best_effort_needs_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_effort_take |-> tracker_calendar_view.ready)
+  else $error("best-effort request taken while the windows were unknown");
+
+  best_effort_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_effort_take |=> !best_effort_take ##1 !best_effort_take)
+  else $error("best-effort head taken while its step was in flight");
+
+  no_gap_drop_best_effort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      calendar_stats_event.no_gap_drop |-> select_valid_q && select_best_effort_q && !push)
+  else $error("no-gap drop of a request that was not a best-effort tail");
+
+  best_effort_pop_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) best_effort_pop |-> best_effort_valid)
+  else $error("best-effort queue popped while empty");
+
+  best_effort_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(best_effort_count) <= BEST_EFFORT_DEPTH)
+  else $error("best-effort queue holds %0d requests", $sampled(best_effort_count));
 
   // Bookings
   no_overlap :
@@ -177,5 +315,16 @@ bind hfg_calendar hfg_booker_calendar_checker calendar_checker (
     .protected_count      (protected_count),
     .best_effort_push     (best_effort_push),
     .best_effort_count    (best_effort_count),
-    .departure_count      (departure_count)
+    .departure_count      (departure_count),
+    .start                (start),
+    .best_effort_take     (best_effort_take),
+    .best_effort_valid    (best_effort_valid),
+    .best_effort_pop      (best_effort_pop),
+    .select_valid_q       (select_valid_q),
+    .select_protect_q     (select_protect_q),
+    .select_best_effort_q (select_best_effort_q),
+    .hold_valid_q         (hold_valid_q),
+    .hold_stop_q          (hold_stop_q),
+    .tracker_calendar_view(tracker_calendar_view),
+    .calendar_stats_event (calendar_stats_event)
 );

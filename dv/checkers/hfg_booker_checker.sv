@@ -1,6 +1,7 @@
 // Booker checker
 module hfg_booker_checker
   import hfg_pkg::*;
+  import hfg_booker_pkg::*;
 (
     input logic                           clk,
     input logic                           rst_n,
@@ -13,6 +14,7 @@ module hfg_booker_checker
     input logic           [NUM_PORTS-1:0] booker_mode_tail_ready,
     input bt_t                            time_booker_now,
     input bt_t                            time_booker_setup,
+    input bt_t                            time_booker_period,
     input byte_time_t     [NUM_PORTS-1:0] time_booker_byte_time,
     input config_t                        regs_booker_config,
     input logic           [NUM_PORTS-1:0] booker_launch_valid,
@@ -21,6 +23,10 @@ module hfg_booker_checker
     input logic                           booker_buffer_release_valid,
     input release_req_t                   booker_buffer_release,
     input logic                           buffer_booker_release_ready,
+    input logic                           regs_booker_window_write,
+    input window_write_t                  regs_booker_window_write_data,
+    input logic                           regs_booker_window_commit,
+    input window_commit_t                 regs_booker_window_commit_data,
     input bt_t                            horizon_q
 );
 
@@ -70,6 +76,24 @@ module hfg_booker_checker
       $past(regs_booker_config.min_latency, 2)
   ))
   else $error("booking horizon %h off", $sampled(horizon_q));
+
+  // Window writes and commits come at least two cycles apart
+  window_access_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_booker_window_write || regs_booker_window_commit |=>
+      !regs_booker_window_write && !regs_booker_window_commit)
+  else $error("window table accesses in consecutive cycles");
+
+  window_access_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(regs_booker_window_write && regs_booker_window_commit))
+  else $error("window write and commit in one cycle");
+
+  window_access_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_booker_window_write |-> 32'(regs_booker_window_write_data.port) < NUM_PORTS) and
+      (regs_booker_window_commit |-> 32'(regs_booker_window_commit_data.port) < NUM_PORTS))
+  else $error("window table access to a port that does not exist");
 
   // Release handshake
   release_held :
@@ -151,6 +175,25 @@ module hfg_booker_checker
           )
       );
 
+    // A best-effort departure limited by a window may launch a period late and still clear it
+    best_effort_slack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        launch && !booker_launch_departure[port].protect |-> !bt_before(
+        booker_launch_departure[port].guard_limit,
+        booker_launch_departure[port].start + time_booker_period
+    ))
+    else
+      $error(
+          "port %0d: best-effort departure at %h has guard limit %h",
+          port,
+          $sampled(
+              booker_launch_departure[port].start
+          ),
+          $sampled(
+              booker_launch_departure[port].guard_limit
+          )
+      );
+
     departure_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         booker_launch_valid[port] && !launch_booker_ready[port] |=>
@@ -174,6 +217,7 @@ bind hfg_booker hfg_booker_checker booker_checker (
     .booker_mode_tail_ready         (booker_mode_tail_ready),
     .time_booker_now                (time_booker_now),
     .time_booker_setup              (time_booker_setup),
+    .time_booker_period             (time_booker_period),
     .time_booker_byte_time          (time_booker_byte_time),
     .regs_booker_config             (regs_booker_config),
     .booker_launch_valid            (booker_launch_valid),
@@ -182,5 +226,9 @@ bind hfg_booker hfg_booker_checker booker_checker (
     .booker_buffer_release_valid    (booker_buffer_release_valid),
     .booker_buffer_release          (booker_buffer_release),
     .buffer_booker_release_ready    (buffer_booker_release_ready),
+    .regs_booker_window_write       (regs_booker_window_write),
+    .regs_booker_window_write_data  (regs_booker_window_write_data),
+    .regs_booker_window_commit      (regs_booker_window_commit),
+    .regs_booker_window_commit_data (regs_booker_window_commit_data),
     .horizon_q                      (horizon_q)
 );

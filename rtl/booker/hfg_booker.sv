@@ -16,10 +16,15 @@ module hfg_booker
     input  bt_t                            time_booker_setup,
     input  bt_t                            time_booker_period,
     input  byte_time_t     [NUM_PORTS-1:0] time_booker_byte_time,
-    // Only the overheads, the minimum latency and the PTP margin are used here.
+    // Only the overheads, the minimum latency, the PTP margin and the guard band are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  config_t                        regs_booker_config,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           regs_booker_window_write,
+    input  window_write_t                  regs_booker_window_write_data,
+    input  logic                           regs_booker_window_commit,
+    input  window_commit_t                 regs_booker_window_commit_data,
+    output logic           [NUM_PORTS-1:0] booker_regs_window_pending,
     output logic           [NUM_PORTS-1:0] booker_launch_valid,
     output departure_t     [NUM_PORTS-1:0] booker_launch_departure,
     input  logic           [NUM_PORTS-1:0] launch_booker_ready,
@@ -37,10 +42,11 @@ module hfg_booker
     overhead_time_t overhead_time;
   } header_first_t;
 
-  // Later header stages: booking end
+  // Later header stages: booking end and duration
   typedef struct packed {
     book_req_t request;
     fine_t     finish;
+    duration_t duration;
   } header_later_t;
 
   // Time terms
@@ -49,6 +55,9 @@ module hfg_booker
   bt_t                                           horizon_q;
   bt_t                                           horizon_ptp_q;
   overhead_time_t [NUM_PORTS-1:0]                overhead_time_q;
+  bt_t                                           guard_q;
+  bt_t                                           guard_period_q;
+  logic                                          read_slot_q;
 
   // Header pipeline
   byte_time_t                                    header_byte_time;
@@ -67,6 +76,8 @@ module hfg_booker
   header_result_t                                result_q;
   book_req_t      [          1:0]                header_request;
   fine_t          [          1:0]                header_finish;
+  duration_t      [          1:0]                header_duration;
+  duration_t                                     first_duration;
 
   // Calendar outputs
   logic           [NUM_PORTS-1:0]                take_first;
@@ -97,6 +108,26 @@ module hfg_booker
       setup_horizon_q <= time_booker_setup + latency_to_bt(regs_booker_config.min_latency);
       horizon_q <= setup_horizon_q;
       horizon_ptp_q <= setup_horizon_q - gap_q;
+    end
+  end
+
+  // Guard band, alone and with one period, for the window bounds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_q <= '0;
+      guard_period_q <= '0;
+    end else begin
+      guard_q <= latency_to_bt(regs_booker_config.guard_band);
+      guard_period_q <= latency_to_bt(regs_booker_config.guard_band) + time_booker_period;
+    end
+  end
+
+  // Give window table reads and software writes alternate cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_slot_q <= 1'b0;
+    end else begin
+      read_slot_q <= !read_slot_q;
     end
   end
 
@@ -179,28 +210,30 @@ module hfg_booker
     end
   end
 
+  assign first_duration = duration_sum(header_first_q.products, header_first_q.overhead_time);
+
   always_ff @(posedge clk) begin
     if (first_valid_q) begin
       header_second_q.request <= header_first_q.request;
       header_second_q.finish <= bt_to_fine(
           header_first_q.request.earliest
-      ) + fine_t'(duration_sum(
-          header_first_q.products, header_first_q.overhead_time
-      ));
+      ) + fine_t'(first_duration);
+      header_second_q.duration <= first_duration;
     end
   end
 
   always_ff @(posedge clk) begin
     if (second_valid_q) begin
-      header_third_q.request <= header_second_q.request;
-      header_third_q.finish  <= header_second_q.finish;
+      header_third_q <= header_second_q;
     end
   end
 
-  assign header_request[0] = header_second_q.request;
-  assign header_request[1] = header_third_q.request;
-  assign header_finish[0]  = header_second_q.finish;
-  assign header_finish[1]  = header_third_q.finish;
+  assign header_request[0]  = header_second_q.request;
+  assign header_request[1]  = header_third_q.request;
+  assign header_finish[0]   = header_second_q.finish;
+  assign header_finish[1]   = header_third_q.finish;
+  assign header_duration[0] = header_second_q.duration;
+  assign header_duration[1] = header_third_q.duration;
 
   // Answer every header exactly four cycles after it arrived
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,9 +255,64 @@ module hfg_booker
   assign booker_mode_header_result_valid = result_valid_q;
   assign booker_mode_header_result = result_q;
 
-  // Calendars
+  // Calendars, each with its window table and tracker
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_calendar
-    logic [1:0] grant;
+    logic            [1:0] grant;
+    logic                  table_write;
+    logic                  table_commit;
+    logic                  table_read;
+    window_address_t       table_address;
+    window_entry_t         table_entry;
+    logic                  admin_half;
+    logic                  locked;
+    window_view_t          view;
+    logic                  committed;
+    logic                  refused;
+    bt_t                   next_free;
+    booker_event_t         calendar_event;
+
+    assign table_write = regs_booker_window_write &&
+        (regs_booker_window_write_data.port == port_t'(port));
+    assign table_commit = regs_booker_window_commit &&
+        (regs_booker_window_commit_data.port == port_t'(port));
+
+    hfg_window_table window_table (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .booker_table_read_slot  (read_slot_q),
+        .regs_table_write        (table_write),
+        .regs_table_index        (regs_booker_window_write_data.index),
+        .regs_table_entry        (regs_booker_window_write_data.entry),
+        .tracker_table_admin_half(admin_half),
+        .tracker_table_locked    (locked),
+        .tracker_table_read      (table_read),
+        .tracker_table_address   (table_address),
+        .table_tracker_entry     (table_entry)
+    );
+
+    hfg_window_tracker window_tracker (
+        .clk                        (clk),
+        .rst_n                      (rst_n),
+        .booker_tracker_read_slot   (read_slot_q),
+        .regs_tracker_commit        (table_commit),
+        .regs_tracker_cycle_time    (regs_booker_window_commit_data.cycle_time),
+        .regs_tracker_count         (regs_booker_window_commit_data.count),
+        .regs_tracker_base          (regs_booker_window_commit_data.base),
+        .booker_tracker_guard       (guard_q),
+        .booker_tracker_guard_period(guard_period_q),
+        .booker_tracker_horizon     (horizon_q),
+        .calendar_tracker_next_free (next_free),
+        .tracker_table_read         (table_read),
+        .tracker_table_address      (table_address),
+        .table_tracker_entry        (table_entry),
+        .tracker_table_admin_half   (admin_half),
+        .tracker_table_locked       (locked),
+        .tracker_calendar_view      (view),
+        .tracker_calendar_commit    (committed),
+        .tracker_stats_refused      (refused)
+    );
+
+    assign booker_regs_window_pending[port] = locked;
 
     hfg_calendar #(
         .PORT(port_t'(port))
@@ -238,6 +326,7 @@ module hfg_booker
         .calendar_header_take         (take_first[port]),
         .header_calendar_request      (header_request),
         .header_calendar_finish       (header_finish),
+        .header_calendar_duration     (header_duration),
         .calendar_header_grant        (grant),
         .time_calendar_now            (time_booker_now),
         .time_calendar_setup          (time_booker_setup),
@@ -246,6 +335,9 @@ module hfg_booker
         .booker_calendar_horizon      (horizon_q),
         .booker_calendar_horizon_ptp  (horizon_ptp_q),
         .booker_calendar_overhead_time(overhead_time_q[port]),
+        .tracker_calendar_view        (view),
+        .tracker_calendar_commit      (committed),
+        .calendar_tracker_next_free   (next_free),
         .calendar_release_want        (release_want[port]),
         .release_calendar_grant       (release_grant[port]),
         .calendar_release_valid       (release_valid[port]),
@@ -253,11 +345,17 @@ module hfg_booker
         .calendar_launch_valid        (booker_launch_valid[port]),
         .calendar_launch_departure    (booker_launch_departure[port]),
         .launch_calendar_ready        (launch_booker_ready[port]),
-        .calendar_stats_event         (booker_stats_event[port])
+        .calendar_stats_event         (calendar_event)
     );
 
+    assign booker_stats_event[port] = calendar_event | booker_event_t'{
+            queue_full_drop: 1'b0,
+            no_gap_drop: 1'b0,
+            commit_refused: refused
+        };
+
     assign grant_second[port] = grant[0];
-    assign grant_third[port]  = grant[1];
+    assign grant_third[port] = grant[1];
   end
 
   // Combine tail ready over calendars

@@ -5,7 +5,7 @@ package hfg_booker_pkg;
 
   // Queue depths per calendar
   localparam int unsigned PROTECTED_DEPTH = 8;
-  localparam int unsigned BEST_EFFORT_DEPTH = 8;
+  localparam int unsigned BEST_EFFORT_DEPTH = 32;
   localparam int unsigned DEPARTURE_DEPTH = 8;
   localparam int unsigned PROTECTED_COUNT_W = $clog2(PROTECTED_DEPTH) + 1;
   localparam int unsigned BEST_EFFORT_COUNT_W = $clog2(BEST_EFFORT_DEPTH) + 1;
@@ -28,6 +28,63 @@ package hfg_booker_pkg;
 
   // Guard limit offset while no window exists: the latest time still ahead of the start
   localparam bt_t GUARD_OPEN = {1'b0, {(BT_W - 1) {1'b1}}};
+
+  // Window tables: offsets and cycle time in whole nanoseconds
+  localparam int unsigned WINDOW_NS_W = 25;
+  localparam int unsigned WINDOW_ENTRIES = hfg_build_pkg::NUM_WINDOWS;
+  localparam int unsigned WINDOW_COUNT_W = WINDOW_W + 1;
+  localparam int unsigned WINDOW_ADDRESS_W = WINDOW_W + 1;
+  localparam int unsigned WINDOW_SLOTS = 3;
+  typedef logic [WINDOW_NS_W-1:0] window_ns_t;
+  typedef logic [WINDOW_W-1:0] window_index_t;
+  typedef logic [WINDOW_COUNT_W-1:0] window_count_t;
+  typedef logic [WINDOW_ADDRESS_W-1:0] window_address_t;
+
+  // One protected window [start, stop) of a table
+  typedef struct packed {
+    window_ns_t start;
+    window_ns_t stop;
+  } window_entry_t;
+
+  // Software write of one admin table entry
+  typedef struct packed {
+    port_t         port;
+    window_index_t index;
+    window_entry_t entry;
+  } window_write_t;
+
+  // Software commit of an admin table, base time already in LT
+  typedef struct packed {
+    port_t         port;
+    window_ns_t    cycle_time;
+    window_count_t count;
+    bt_t           base;
+  } window_commit_t;
+
+  // Window in LT as the tracker presents it
+  typedef struct packed {
+    logic valid;
+    bt_t  stop;
+    bt_t  guard;
+    bt_t  limit;
+  } window_t;
+
+  // Windows around the calendar horizon
+  typedef struct packed {
+    logic       ready;
+    logic       passed_valid;
+    bt_t        passed_stop;
+    window_t    current;
+    window_t    next;
+    window_ns_t cycle_time;
+  } window_view_t;
+
+  // Window test outcome of a booking
+  typedef struct packed {
+    logic ok;
+    logic guard_open;
+    bt_t  guard_limit;
+  } window_pass_t;
 
   // Header request offered to the calendars
   typedef struct packed {
@@ -79,6 +136,23 @@ package hfg_booker_pkg;
   // Booking time widened to 2^-40 ns
   function automatic fine_t bt_to_fine(bt_t value);
     return {value, RESIDUE_W'(0)};
+  endfunction
+
+  // Fine time rounded down to booking time
+  function automatic bt_t fine_to_bt(fine_t value);
+    return BT_W'(value >> RESIDUE_W);
+  endfunction
+
+  // Wrap-aware order at 2^-40 ns
+  function automatic logic fine_before(fine_t a, fine_t b);
+    fine_t difference;
+    difference = a - b;
+    return difference[FINE_W-1];
+  endfunction
+
+  // Whole nanoseconds as booking time
+  function automatic bt_t ns_to_bt(window_ns_t value);
+    return bt_t'(value) << BT_FRAC_W;
   endfunction
 
   // First request at or after the pointer

@@ -14,6 +14,7 @@ module hfg_calendar
     output logic                           calendar_header_take,
     input  book_req_t      [          1:0] header_calendar_request,
     input  fine_t          [          1:0] header_calendar_finish,
+    input  duration_t      [          1:0] header_calendar_duration,
     output logic           [          1:0] calendar_header_grant,
     input  bt_t                            time_calendar_now,
     input  bt_t                            time_calendar_setup,
@@ -22,6 +23,9 @@ module hfg_calendar
     input  bt_t                            booker_calendar_horizon,
     input  bt_t                            booker_calendar_horizon_ptp,
     input  overhead_time_t                 booker_calendar_overhead_time,
+    input  window_view_t                   tracker_calendar_view,
+    input  logic                           tracker_calendar_commit,
+    output bt_t                            calendar_tracker_next_free,
     output logic                           calendar_release_want,
     input  logic                           release_calendar_grant,
     output logic                           calendar_release_valid,
@@ -36,6 +40,8 @@ module hfg_calendar
   typedef struct packed {
     logic      header;
     logic      late_stage;
+    logic      protect;
+    logic      best_effort;
     logic      ptp;
     bt_t       earliest;
     bt_t       earliest_adjusted;
@@ -92,6 +98,9 @@ module hfg_calendar
   logic                                     best_effort_push;
   logic                                     best_effort_valid;
   logic                                     best_effort_take;
+  logic                                     best_effort_pop;
+  logic                                     best_effort_busy;
+  logic                                     best_effort_ready;
   queued_t                                  best_effort_head;
   logic           [BEST_EFFORT_COUNT_W-1:0] best_effort_count;
   logic                                     pending_protected;
@@ -134,6 +143,8 @@ module hfg_calendar
   // Selection stage
   logic                                     select_valid_q;
   logic                                     select_header_q;
+  logic                                     select_protect_q;
+  logic                                     select_best_effort_q;
   logic                                     select_late_stage_q;
   logic                                     select_pick_early_q;
   logic                                     select_pick_horizon_q;
@@ -157,6 +168,27 @@ module hfg_calendar
   departure_t                               departure;
   logic                                     behind_now;
 
+  // Window test, deferral and no-gap drop
+  bt_t                                      head_offset;
+  window_pass_t                             tail_pass;
+  logic                                     tail_block;
+  bt_t                                      tail_block_stop;
+  logic                                     tail_over;
+  window_pass_t                             header_pass;
+  duration_t                                header_duration;
+  logic                                     tail_best_effort;
+  logic                                     tail_blocked;
+  logic                                     gap_drop;
+  logic                                     tail_hold;
+  logic                                     hold_valid_q;
+  logic                                     hold_release_q;
+  bt_t                                      hold_stop_q;
+  logic                                     deadline_valid_q;
+  bt_t                                      deadline_q;
+  logic                                     gap_release_valid_q;
+  release_req_t                             gap_release_q;
+  logic                                     intake_drop;
+
   // Departure queue
   logic           [  DEPARTURE_COUNT_W-1:0] departure_count;
 
@@ -177,11 +209,14 @@ module hfg_calendar
   assign best_effort_space =
       (32'(best_effort_count) + 32'(best_effort_inflight)) < BEST_EFFORT_DEPTH;
 
+  // A no-gap drop waiting for the release register goes before a full-queue drop
   assign tail_eligible = tail_request & ((tail_protect & {NUM_PORTS{protected_space}}) |
-      (~tail_protect & {NUM_PORTS{best_effort_space || release_calendar_grant}}));
+      (~tail_protect & {NUM_PORTS{best_effort_space ||
+      (release_calendar_grant && !gap_release_valid_q)}}));
   assign tail_pick = round_robin(tail_eligible, intake_pointer_q);
   assign calendar_mode_tail_ready = tail_pick;
-  assign calendar_release_want = |(tail_request & ~tail_protect) && !best_effort_space;
+  assign calendar_release_want = gap_release_valid_q ||
+      (|(tail_request & ~tail_protect) && !best_effort_space);
 
   always_comb begin
     picked_request = '0;
@@ -193,7 +228,8 @@ module hfg_calendar
   end
 
   assign accept = |tail_pick;
-  assign drop   = accept && !picked_request.protect && !best_effort_space;
+  assign drop = accept && !picked_request.protect && !best_effort_space;
+  assign intake_drop = drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,9 +240,11 @@ module hfg_calendar
   end
 
   // Release a dropped best-effort frame
-  assign calendar_release_valid = drop;
-  assign calendar_release.head_cell = picked_request.head_cell;
-  assign calendar_release.length = picked_request.length;
+  assign calendar_release_valid = (release_calendar_grant && gap_release_valid_q) || intake_drop;
+  assign calendar_release.head_cell = gap_release_valid_q ? gap_release_q.head_cell :
+      picked_request.head_cell;
+  assign calendar_release.length = gap_release_valid_q ? gap_release_q.length :
+      picked_request.length;
 
   // Register the accepted request
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,7 +298,7 @@ module hfg_calendar
   assign protected_push   = second_valid_q && intake_second_q.request.protect;
   assign best_effort_push = second_valid_q && !intake_second_q.request.protect;
 
-  // The queues' flags repeat their counts, and pushes are held to the space counted here.
+  // The queue's flags repeat its count, and pushes are held to the space counted here.
   /* verilator lint_off PINCONNECTEMPTY */
   hfg_fifo #(
       .WIDTH($bits(queued_t)),
@@ -278,29 +316,24 @@ module hfg_calendar
       .full      (),
       .empty     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  hfg_fifo #(
-      .WIDTH($bits(queued_t)),
-      .DEPTH(BEST_EFFORT_DEPTH)
-  ) best_effort_queue (
+  // Best-effort requests stay at the head until they are booked or dropped
+  hfg_best_effort_queue best_effort_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(best_effort_push),
-      .push_ready(),
       .push_data (intake_queued),
-      .pop_valid (best_effort_valid),
-      .pop_ready (best_effort_take),
-      .pop_data  (best_effort_head),
-      .count     (best_effort_count),
-      .full      (),
-      .empty     ()
+      .head_valid(best_effort_valid),
+      .head      (best_effort_head),
+      .pop       (best_effort_pop),
+      .count     (best_effort_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Requests of each class still waiting for a booking
   assign pending_protected = protected_valid || (first_valid_q &&
       intake_first_q.protect) || (second_valid_q && intake_second_q.request.protect);
-  assign pending_best_effort = best_effort_valid || (first_valid_q &&
+  assign pending_best_effort = (best_effort_count != '0) || (first_valid_q &&
       !intake_first_q.protect) || (second_valid_q &&
       !intake_second_q.request.protect);
 
@@ -315,11 +348,19 @@ module hfg_calendar
       header_ready[stage] = header_calendar_offer[stage].valid &&
           (header_calendar_offer[stage].egress == PORT) &&
           !bt_before(header_calendar_offer[stage].departure, next_free) &&
-          !(header_calendar_offer[stage].protect ? pending_protected : pending_best_effort);
+          !(header_calendar_offer[stage].protect ? pending_protected : pending_best_effort) &&
+          (header_calendar_offer[stage].protect || tracker_calendar_view.ready);
       header_protected[stage] = header_ready[stage] && header_calendar_offer[stage].protect;
       header_best_effort[stage] = header_ready[stage] && !header_calendar_offer[stage].protect;
     end
   end
+
+  // A best-effort tail waits while its step is in flight, while it is deferred past a window,
+  // while the windows are unknown and while an earlier no-gap drop waits for release
+  assign best_effort_busy = (candidate_valid_q && step_q.best_effort) ||
+      (select_valid_q && select_best_effort_q);
+  assign best_effort_ready = best_effort_valid && !best_effort_busy &&
+      (!hold_valid_q || hold_release_q) && tracker_calendar_view.ready && !gap_release_valid_q;
 
   // Serve protected headers, protected tails, best-effort headers, then best-effort tails
   always_comb begin
@@ -337,7 +378,7 @@ module hfg_calendar
         take_header[1] = 1'b1;
       end else if (header_best_effort[0]) begin
         take_header[0] = 1'b1;
-      end else if (best_effort_valid) begin
+      end else if (best_effort_ready) begin
         best_effort_take = 1'b1;
       end
     end
@@ -352,16 +393,20 @@ module hfg_calendar
   always_comb begin
     step_next.header = |take_header;
     step_next.late_stage = take_header[1];
+    step_next.best_effort = best_effort_take;
     step_next.duration = tail_head.duration;
     if (take_header[1]) begin
+      step_next.protect = header_calendar_offer[1].protect;
       step_next.ptp = header_calendar_offer[1].ptp;
       step_next.earliest = header_calendar_offer[1].departure;
       step_next.earliest_adjusted = header_calendar_offer[1].departure_adjusted;
     end else if (take_header[0]) begin
+      step_next.protect = header_calendar_offer[0].protect;
       step_next.ptp = header_calendar_offer[0].ptp;
       step_next.earliest = header_calendar_offer[0].departure;
       step_next.earliest_adjusted = header_calendar_offer[0].departure_adjusted;
     end else begin
+      step_next.protect = tail_head.protect;
       step_next.ptp = tail_head.status.ptp_event;
       step_next.earliest = tail_head.earliest;
       step_next.earliest_adjusted = tail_head.earliest_adjusted;
@@ -427,6 +472,8 @@ module hfg_calendar
   always_ff @(posedge clk) begin
     if (candidate_valid_q) begin
       select_header_q <= step_q.header;
+      select_protect_q <= step_q.protect;
+      select_best_effort_q <= step_q.best_effort;
       select_late_stage_q <= step_q.late_stage;
       select_pick_early_q <= pick_early;
       select_pick_horizon_q <= pick_horizon;
@@ -439,11 +486,113 @@ module hfg_calendar
     end
   end
 
+  // Test best-effort candidates against the windows beside the candidate compares
+  assign head_offset = best_effort_head.status.ptp_event ? booker_calendar_gap : '0;
+  assign header_duration = select_late_stage_q ? header_calendar_duration[1] :
+      header_calendar_duration[0];
+
+  hfg_window_check window_check (
+      .clk                           (clk),
+      .calendar_check_take           (start),
+      .tracker_check_passed_valid    (tracker_calendar_view.passed_valid),
+      .tracker_check_passed_stop     (tracker_calendar_view.passed_stop),
+      .tracker_check_current         (tracker_calendar_view.current),
+      .tracker_check_next            (tracker_calendar_view.next),
+      .calendar_check_head_duration  (best_effort_head.duration),
+      .calendar_check_head_offset    (head_offset),
+      .calendar_check_candidate      (candidate_valid_q),
+      .calendar_check_earliest       (step_q.earliest),
+      .calendar_check_horizon        (booker_calendar_horizon),
+      .calendar_check_next_free      (next_free_q),
+      .calendar_check_duration       (step_q.duration),
+      .calendar_check_deadline       (deadline_q),
+      .calendar_check_pick_early     (select_pick_early_q),
+      .calendar_check_pick_horizon   (select_pick_horizon_q),
+      .calendar_check_header_finish  (header_finish),
+      .calendar_check_header_duration(header_duration),
+      .check_calendar_tail           (tail_pass),
+      .check_calendar_tail_block     (tail_block),
+      .check_calendar_tail_block_stop(tail_block_stop),
+      .check_calendar_tail_over      (tail_over),
+      .check_calendar_header         (header_pass)
+  );
+
   // Select the booking and grant headers that the launcher can still meet
   assign setup_met = !bt_before(step_q.earliest, time_calendar_setup);
-  assign grant = select_valid_q && select_header_q && select_header_fits_q && setup_met;
-  assign book_tail = select_valid_q && !select_header_q;
+  assign grant = select_valid_q && select_header_q && select_header_fits_q && setup_met &&
+      (select_protect_q || header_pass.ok);
+  assign book_tail = select_valid_q && !select_header_q && (!select_best_effort_q || tail_pass.ok);
   assign push = grant || book_tail;
+
+  // A best-effort tail that meets a window waits for it to pass, or is dropped once it has
+  // met the same window a cycle later
+  assign tail_best_effort = select_valid_q && select_best_effort_q;
+  assign tail_blocked = tail_best_effort && tail_block;
+  assign gap_drop = tail_blocked && deadline_valid_q && tail_over;
+  assign tail_hold = tail_blocked && !gap_drop;
+  assign best_effort_pop = (tail_best_effort && tail_pass.ok) || gap_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (best_effort_pop || tracker_calendar_commit) begin
+      hold_valid_q <= 1'b0;
+    end else if (tail_hold) begin
+      hold_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_hold) begin
+      hold_stop_q <= tail_block_stop;
+    end
+  end
+
+  // Release once LT plus the launcher set-up time reaches the window end, when no booking can
+  // start inside the window any more
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_release_q <= 1'b0;
+    end else if (tail_hold) begin
+      hold_release_q <= 1'b0;
+    end else begin
+      hold_release_q <= !bt_before(time_calendar_setup, hold_stop_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_valid_q <= 1'b0;
+    end else if (best_effort_pop || tracker_calendar_commit) begin
+      deadline_valid_q <= 1'b0;
+    end else if (tail_hold) begin
+      deadline_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_hold && !deadline_valid_q) begin
+      deadline_q <= tail_block_stop + ns_to_bt(tracker_calendar_view.cycle_time);
+    end
+  end
+
+  // Hold the list of a no-gap drop until the release register is free
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_release_valid_q <= 1'b0;
+    end else if (gap_drop) begin
+      gap_release_valid_q <= 1'b1;
+    end else if (release_calendar_grant) begin
+      gap_release_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gap_drop) begin
+      gap_release_q.head_cell <= payload_q.head_cell;
+      gap_release_q.length <= payload_q.length;
+    end
+  end
 
   always_comb begin
     if (select_pick_early_q) begin
@@ -493,8 +642,14 @@ module hfg_calendar
       departure.sfd = payload_q.sfd;
       departure.correction = payload_q.correction;
     end
-    // No window is known yet, so the limit sits a half range ahead and never triggers
-    departure.guard_limit = departure.start + GUARD_OPEN;
+    // Without a window ahead the limit sits a half range ahead and never triggers
+    if (select_header_q && !select_protect_q && !header_pass.guard_open) begin
+      departure.guard_limit = header_pass.guard_limit;
+    end else if (!select_header_q && select_best_effort_q && !tail_pass.guard_open) begin
+      departure.guard_limit = tail_pass.guard_limit;
+    end else begin
+      departure.guard_limit = departure.start + GUARD_OPEN;
+    end
   end
 
   // Update next-free, and pull it up to now when it falls behind so it never ages
@@ -532,9 +687,11 @@ module hfg_calendar
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign calendar_tracker_next_free = next_free;
+
   // Events
-  assign calendar_stats_event.queue_full_drop = drop;
-  assign calendar_stats_event.no_gap_drop = 1'b0;
+  assign calendar_stats_event.queue_full_drop = intake_drop;
+  assign calendar_stats_event.no_gap_drop = gap_drop;
   assign calendar_stats_event.commit_refused = 1'b0;
 
 endmodule

@@ -3,9 +3,14 @@ module hfg_booker_tb;
 
   import hfg_build_pkg::*;
   import hfg_pkg::*;
+  import hfg_booker_pkg::window_write_t;
+  import hfg_booker_pkg::window_commit_t;
+  import hfg_booker_pkg::window_ns_t;
+  import hfg_booker_pkg::window_count_t;
+  import hfg_booker_pkg::window_index_t;
 
   // Sizes the specification gives for every calendar
-  localparam int unsigned BEST_EFFORT_QUEUE = 8;
+  localparam int unsigned BEST_EFFORT_QUEUE = 32;
   localparam int unsigned PROTECTED_QUEUE = 8;
   localparam int unsigned DEPARTURE_QUEUE = 8;
   localparam int RESULT_LATENCY = 4;
@@ -15,6 +20,13 @@ module hfg_booker_tb;
   localparam int unsigned MIN_LATENCY_NS = 96;
   localparam int unsigned PTP_MARGIN_NS = 2;
   localparam int unsigned RANDOM_CYCLES = 30000;
+  localparam int unsigned WINDOW_RANDOM_CYCLES = 20000;
+  localparam int unsigned GUARD_BAND_NS = 100;
+  localparam int unsigned SETUP_CYCLES = 3;
+
+  // Cycles a commit may take to act, and a departure to reach the launcher after its booking
+  localparam int COMMIT_SETTLE = 8;
+  localparam int BOOKING_LAG = 12;
   localparam int CYCLE_LIMIT = 400000;
 
   // Unwrapped time at 2^-40 ns
@@ -38,7 +50,116 @@ module hfg_booker_tb;
     bit          resolved;
     bit          granted;
     bit          departed;
+    bit          exact;
+    fine_t       expect_start;
+    bit          bounded;
+    fine_t       not_before;
+    fine_t       not_after;
+    bit          back_to_back;
   } request_t;
+
+  // Window table write or commit as software issues it
+  typedef struct {
+    bit              commit;
+    int unsigned     port;
+    int unsigned     index;
+    longint unsigned start;
+    longint unsigned stop;
+    longint unsigned cycle_time;
+    int unsigned     count;
+    fine_t           base;
+  } window_op_t;
+
+  // Protected windows of one port in unwrapped LT: the windows of an earlier sequence that start
+  // before this table's base, then this table repeated from its base
+  class window_sequence;
+    window_sequence  earlier;
+    fine_t           base;
+    longint unsigned cycle_time;
+    longint unsigned starts     [$];
+    longint unsigned stops      [$];
+
+    function new(window_sequence earlier, fine_t base, longint unsigned cycle_time);
+      this.earlier = earlier;
+      this.base = base;
+      this.cycle_time = cycle_time;
+    endfunction
+
+    function fine_t at(longint unsigned repeat_index, longint unsigned offset);
+      return base + ((fine_t'(repeat_index) * fine_t'(cycle_time) + fine_t'(offset)) << 40);
+    endfunction
+
+    function longint unsigned repeat_of(fine_t value);
+      if (value <= base || cycle_time == 0) begin
+        return 0;
+      end
+      return longint'((value - base) / (fine_t'(cycle_time) << 40));
+    endfunction
+
+    // First window of this table alone that ends after the time
+    function bit table_first(fine_t value, output fine_t start, output fine_t stop);
+      longint unsigned first;
+      first = repeat_of(value);
+      if (first > 0) begin
+        first--;
+      end
+      for (longint unsigned index = first; index < first + 3; index++) begin
+        foreach (starts[entry]) begin
+          if (at(index, stops[entry]) > value) begin
+            start = at(index, starts[entry]);
+            stop  = at(index, stops[entry]);
+            return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Last window of this table alone that ends at or before the time and starts before a limit
+    function bit table_last(fine_t value, fine_t limit, output fine_t start, output fine_t stop);
+      longint last;
+      last = longint'(repeat_of((value < limit) ? value : limit)) + 1;
+      for (longint index = last; index >= 0 && index >= last - 3; index--) begin
+        for (int entry = starts.size() - 1; entry >= 0; entry--) begin
+          if (at(
+                  longint'(index), stops[entry]
+              ) <= value && at(
+                  longint'(index), starts[entry]
+              ) < limit) begin
+            start = at(longint'(index), starts[entry]);
+            stop  = at(longint'(index), stops[entry]);
+            return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // First window of the whole sequence that ends after the time
+    function bit first_after(fine_t value, output fine_t start, output fine_t stop);
+      fine_t earlier_start;
+      fine_t earlier_stop;
+      if (earlier != null && earlier.first_after(
+              value, earlier_start, earlier_stop
+          ) && earlier_start < base) begin
+        start = earlier_start;
+        stop  = earlier_stop;
+        return 1'b1;
+      end
+      return table_first(value, start, stop);
+    endfunction
+
+    // Last window of the whole sequence that ends at or before the time
+    function bit last_before(fine_t value, fine_t limit, output fine_t start, output fine_t stop);
+      if (table_last(value, limit, start, stop)) begin
+        return 1'b1;
+      end
+      if (earlier != null) begin
+        return earlier.last_before(value, (limit < base) ? limit : base, start, stop);
+      end
+      return 1'b0;
+    endfunction
+  endclass
 
   logic                           clk;
   logic                           rst_n;
@@ -54,6 +175,11 @@ module hfg_booker_tb;
   bt_t                            time_booker_period;
   byte_time_t     [NUM_PORTS-1:0] time_booker_byte_time;
   config_t                        regs_booker_config;
+  logic                           regs_booker_window_write;
+  window_write_t                  regs_booker_window_write_data;
+  logic                           regs_booker_window_commit;
+  window_commit_t                 regs_booker_window_commit_data;
+  logic           [NUM_PORTS-1:0] booker_regs_window_pending;
   logic           [NUM_PORTS-1:0] booker_launch_valid;
   departure_t     [NUM_PORTS-1:0] booker_launch_departure;
   logic           [NUM_PORTS-1:0] launch_booker_ready;
@@ -77,6 +203,11 @@ module hfg_booker_tb;
       .time_booker_period             (time_booker_period),
       .time_booker_byte_time          (time_booker_byte_time),
       .regs_booker_config             (regs_booker_config),
+      .regs_booker_window_write       (regs_booker_window_write),
+      .regs_booker_window_write_data  (regs_booker_window_write_data),
+      .regs_booker_window_commit      (regs_booker_window_commit),
+      .regs_booker_window_commit_data (regs_booker_window_commit_data),
+      .booker_regs_window_pending     (booker_regs_window_pending),
       .booker_launch_valid            (booker_launch_valid),
       .booker_launch_departure        (booker_launch_departure),
       .launch_booker_ready            (launch_booker_ready),
@@ -92,43 +223,59 @@ module hfg_booker_tb;
   end
 
   // Testbench state
-  longint      cycle;
-  int unsigned errors;
-  fine_t       lt;
-  fine_t       increment;
-  fine_t       history               [        $];
-  fine_t       byte_time             [NUM_PORTS];
-  int unsigned overhead              [NUM_PORTS];
-  fine_t       min_latency;
-  fine_t       gap;
-  int unsigned next_id;
-  int unsigned next_seq              [NUM_PORTS];
-  int unsigned next_cell;
+  longint         cycle;
+  int unsigned    errors;
+  fine_t          lt;
+  fine_t          increment;
+  fine_t          history               [        $];
+  fine_t          byte_time             [NUM_PORTS];
+  int unsigned    overhead              [NUM_PORTS];
+  fine_t          min_latency;
+  fine_t          gap;
+  int unsigned    next_id;
+  int unsigned    next_seq              [NUM_PORTS];
+  int unsigned    next_cell;
 
   // Stimulus queues
-  request_t    header_queue          [        $];
-  longint      header_not_before     [        $];
-  request_t    tail_queue            [NUM_PORTS]    [$];
-  bit          launch_stall          [NUM_PORTS];
-  int unsigned launch_ready_percent;
-  int unsigned release_ready_percent;
-  fine_t       jump;
-  int unsigned jump_cycles;
+  request_t       header_queue          [        $];
+  longint         header_not_before     [        $];
+  request_t       tail_queue            [NUM_PORTS]    [$];
+  bit             launch_stall          [NUM_PORTS];
+  int unsigned    launch_ready_percent;
+  int unsigned    release_ready_percent;
+  fine_t          jump;
+  int unsigned    jump_cycles;
 
   // Reference model
-  fine_t       next_free             [NUM_PORTS];
-  request_t    pending               [NUM_PORTS]    [$];
-  request_t    headers               [        $];
-  longint      header_entry          [        $];
-  longint      departure_cycle       [int unsigned];
-  longint      accept_cycle          [int unsigned];
-  int unsigned drops;
-  int unsigned bookings;
-  int unsigned chained;
-  int unsigned grants;
-  int unsigned refusals;
-  int unsigned accepted_count        [NUM_PORTS];
-  int unsigned accepted_protected    [NUM_PORTS];
+  fine_t          next_free             [NUM_PORTS];
+  request_t       pending               [NUM_PORTS]    [$];
+  request_t       headers               [        $];
+  longint         header_entry          [        $];
+  longint         departure_cycle       [int unsigned];
+  longint         accept_cycle          [int unsigned];
+  int unsigned    drops;
+  int unsigned    bookings;
+  int unsigned    chained;
+  int unsigned    grants;
+  int unsigned    refusals;
+  int unsigned    accepted_count        [NUM_PORTS];
+  int unsigned    accepted_protected    [NUM_PORTS];
+
+  // Window model
+  window_op_t     window_ops            [        $];
+  int unsigned    window_spacing;
+  window_sequence sequences             [NUM_PORTS]    [$];
+  longint         sequence_from         [NUM_PORTS]    [$];
+  int unsigned    refused_expected      [NUM_PORTS];
+  int unsigned    refused_seen          [NUM_PORTS];
+  int unsigned    gap_events            [NUM_PORTS];
+  int unsigned    gap_drops;
+  int unsigned    deferred;
+  int unsigned    window_limited;
+  fine_t          guard_fine;
+  fine_t          period_fine;
+  bit             strict_gaps;
+  bit             verbose;
 
   // Booking time of an unwrapped time
   function automatic bt_t to_bt(fine_t value);
@@ -185,6 +332,12 @@ module hfg_booker_tb;
     request.resolved = 1'b0;
     request.granted = 1'b0;
     request.departed = 1'b0;
+    request.exact = 1'b0;
+    request.expect_start = '0;
+    request.bounded = 1'b0;
+    request.not_before = '0;
+    request.not_after = '0;
+    request.back_to_back = 1'b0;
     return request;
   endfunction
 
@@ -263,6 +416,210 @@ module hfg_booker_tb;
           ($urandom_range(99) < launch_ready_percent);
     end
     buffer_booker_release_ready <= $urandom_range(99) < release_ready_percent;
+
+    // Window writes and commits, never in consecutive cycles
+    regs_booker_window_write <= 1'b0;
+    regs_booker_window_commit <= 1'b0;
+    if (window_spacing > 0) begin
+      window_spacing--;
+    end else if (window_ops.size() > 0) begin
+      window_op_t op;
+      op = window_ops.pop_front();
+      if (op.commit) begin
+        regs_booker_window_commit <= 1'b1;
+        regs_booker_window_commit_data.port <= port_t'(op.port);
+        regs_booker_window_commit_data.cycle_time <= window_ns_t'(op.cycle_time);
+        regs_booker_window_commit_data.count <= window_count_t'(op.count);
+        regs_booker_window_commit_data.base <= to_bt(op.base);
+      end else begin
+        regs_booker_window_write <= 1'b1;
+        regs_booker_window_write_data.port <= port_t'(op.port);
+        regs_booker_window_write_data.index <= window_index_t'(op.index);
+        regs_booker_window_write_data.entry.start <= window_ns_t'(op.start);
+        regs_booker_window_write_data.entry.stop <= window_ns_t'(op.stop);
+      end
+      window_spacing = 1 + $urandom_range(2);
+    end
+  endtask
+
+  // Window sequences that may have been in force at some time in the last few cycles
+  function automatic void recent_sequences(input int unsigned port, input longint at_cycle,
+                                           ref window_sequence found[$]);
+    found.delete();
+    for (int index = 0; index < sequences[port].size(); index++) begin
+      bit later_started;
+      later_started = index + 1 < sequences[port].size() &&
+          sequence_from[port][index+1] + COMMIT_SETTLE <= at_cycle - BOOKING_LAG;
+      if (sequence_from[port][index] <= at_cycle && !later_started) begin
+        found.push_back(sequences[port][index]);
+      end
+    end
+  endfunction
+
+  // A best-effort booking must end a guard band and a period before the next window
+  function automatic bit window_fits(window_sequence plan, fine_t start, fine_t finish);
+    fine_t window_start;
+    fine_t window_stop;
+    if (!plan.first_after(start, window_start, window_stop)) begin
+      return 1'b1;
+    end
+    return finish + guard_fine + period_fine <= window_start;
+  endfunction
+
+  function automatic bt_t expected_guard(window_sequence plan, fine_t start, fine_t length_time);
+    fine_t window_start;
+    fine_t window_stop;
+    if (!plan.first_after(start, window_start, window_stop)) begin
+      return to_bt(start) + bt_t'({1'b0, {(BT_W - 1) {1'b1}}});
+    end
+    return to_bt(window_start - guard_fine - length_time);
+  endfunction
+
+  // Window rules of a best-effort booking, with the decision cycle that gave its start
+  task automatic check_best_effort_windows(
+      input int unsigned port, input request_t request, input departure_t departure,
+      input fine_t start, input fine_t length_time, input fine_t natural, input longint decision);
+    window_sequence recent[$];
+    bit fits;
+    bit guard_matches;
+    bit released;
+    bit pushed_past;
+    recent_sequences(port, cycle, recent);
+    fits = 1'b0;
+    guard_matches = 1'b0;
+    released = 1'b1;
+    pushed_past = 1'b0;
+    foreach (recent[index]) begin
+      fine_t window_start;
+      fine_t window_stop;
+      if (window_fits(recent[index], start, start + length_time)) begin
+        fits = 1'b1;
+      end
+      if (expected_guard(recent[index], start, length_time) == departure.guard_limit) begin
+        guard_matches = 1'b1;
+      end
+      // Pushed past a window: decided only once LT plus set-up reached its end
+      if (recent[index].last_before(
+              start, '1, window_start, window_stop
+          ) && window_stop > natural) begin
+        pushed_past = 1'b1;
+        if (decision >= 0 && history[decision] + SETUP_CYCLES * increment < window_stop) begin
+          released = 1'b0;
+        end
+      end
+    end
+    if (!fits) begin
+      fail($sformatf(
+           "port %0d: best-effort request %0d at %h reaches into a guarded window",
+           port,
+           request.id,
+           departure.start
+           ));
+    end
+    if (!guard_matches) begin
+      fail($sformatf(
+           "port %0d: request %0d guard limit %h for start %h",
+           port,
+           request.id,
+           departure.guard_limit,
+           departure.start
+           ));
+    end
+    if (!released) begin
+      fail($sformatf(
+           "port %0d: request %0d booked past a window that could still take bookings",
+           port,
+           request.id
+           ));
+    end
+    if (pushed_past) begin
+      deferred++;
+    end
+    if (departure.guard_limit != departure.start + bt_t'({1'b0, {(BT_W - 1) {1'b1}}})) begin
+      window_limited++;
+    end
+  endtask
+
+  // Queue a table and its commit, and the model's view of what the commit does
+  task automatic commit_windows(input int unsigned port, input longint unsigned cycle_time,
+                                input longint unsigned starts[$], input longint unsigned stops[$],
+                                input fine_t base, input bit expect_refused);
+    window_sequence plan;
+    window_op_t op;
+    bit refused;
+    for (int unsigned index = 0; index < starts.size(); index++) begin
+      op = '{
+          commit: 1'b0,
+          port: port,
+          index: index,
+          start: starts[index],
+          stop: stops[index],
+          cycle_time: 0,
+          count: 0,
+          base: '0
+      };
+      window_ops.push_back(op);
+    end
+    op = '{
+        commit: 1'b1,
+        port: port,
+        index: 0,
+        start: 0,
+        stop: 0,
+        cycle_time: cycle_time,
+        count: starts.size(),
+        base: grid(base)
+    };
+    window_ops.push_back(op);
+    while (window_ops.size() > 0) begin
+      @(negedge clk);
+    end
+
+    // The commit is in the signals of the next cycle
+    refused = starts.size() > 0 &&
+        grid(base) + ns(starts[0]) < next_free[port] + guard_fine + period_fine;
+    if (refused != expect_refused) begin
+      fail($sformatf(
+           "port %0d: the model %s the commit, the test meant it %s",
+           port,
+           refused ? "refuses" : "takes",
+           expect_refused ? "refused" : "taken"
+           ));
+    end
+    if (refused) begin
+      refused_expected[port]++;
+    end else begin
+      plan = new(sequences[port][$], grid(base), cycle_time);
+      plan.starts = starts;
+      plan.stops = stops;
+      sequences[port].push_back(plan);
+      sequence_from[port].push_back(cycle);
+    end
+  endtask
+
+  // Commit refused at once, as one made while another is pending
+  task automatic commit_refused_now(input int unsigned port, input fine_t base);
+    window_ops.push_back('{commit: 1'b1, port: port, index: 0, start: 0, stop: 0,
+                         cycle_time: 1000, count: 0, base: grid(base)});
+    while (window_ops.size() > 0) begin
+      @(negedge clk);
+    end
+    refused_expected[port]++;
+  endtask
+
+  task automatic check_commits(input string phase);
+    wait_cycles(2 * COMMIT_SETTLE);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (refused_seen[port] != refused_expected[port]) begin
+        fail($sformatf(
+             "%s: port %0d refused %0d commits, expected %0d",
+             phase,
+             port,
+             refused_seen[port],
+             refused_expected[port]
+             ));
+      end
+    end
   endtask
 
   // Take a tail request into the model
@@ -294,10 +651,13 @@ module hfg_booker_tb;
     fine_t start;
     fine_t length_time;
     bit matched;
+    longint decided;
     found = -1;
     for (int index = 0; index < pending[port].size(); index++) begin
+      // Sequence numbers wrap while best-effort frames wait out windows, so the cell decides too
       if (found < 0 && pending[port][index].ingress == departure.ingress &&
-          pending[port][index].seq == departure.seq) begin
+          pending[port][index].seq == departure.seq &&
+          cell_t'(pending[port][index].head_cell) == departure.head_cell) begin
         found = index;
       end
     end
@@ -325,12 +685,14 @@ module hfg_booker_tb;
     base = next_free[port] + (request.ptp ? gap : fine_t'(0));
     matched = 1'b0;
     start = '0;
+    decided = -1;
     for (longint decision = request.accepted + 1; decision < cycle && !matched; decision++) begin
       fine_t candidate;
       candidate = max_fine(max_fine(request.earliest, base), grid(history[decision]) + min_latency);
       if (to_bt(candidate) == departure.start) begin
         matched = 1'b1;
         start   = candidate;
+        decided = decision;
       end
     end
     if (!matched) begin
@@ -362,9 +724,70 @@ module hfg_booker_tb;
     if (start == base && next_free[port][RESIDUE_W-1:0] != '0) begin
       chained++;
     end
-    if (departure.guard_limit != departure.start + bt_t'({1'b0, {(BT_W - 1) {1'b1}}})) begin
+    if (request.protect) begin
+      if (departure.guard_limit != departure.start + bt_t'({1'b0, {(BT_W - 1) {1'b1}}})) begin
+        fail($sformatf(
+             "port %0d: guard limit %h for protected start %h",
+             port,
+             departure.guard_limit,
+             departure.start
+             ));
+      end
+    end else begin
+      check_best_effort_windows(
+          port, request, departure, start, length_time, max_fine(
+          max_fine(request.earliest, base), grid(history[request.accepted+1]) + min_latency),
+          decided);
+    end
+
+    // Starts that a directed test knows
+    if (request.exact && start != request.expect_start) begin
       fail($sformatf(
-           "port %0d: guard limit %h for start %h", port, departure.guard_limit, departure.start));
+           "port %0d: %s request %0d starts at %h, expected %h",
+           port,
+           request.protect ? "protected" : "best-effort",
+           request.id,
+           to_bt(
+               start
+           ),
+           to_bt(
+               request.expect_start
+           )
+           ));
+    end
+    if (request.back_to_back && start != base) begin
+      fail($sformatf(
+           "port %0d: request %0d starts at %h, not right after the booking before (%h)",
+           port,
+           request.id,
+           to_bt(
+               start
+           ),
+           to_bt(
+               base
+           )
+           ));
+    end
+    if (request.bounded && (start < request.not_before || start > request.not_after)) begin
+      fail($sformatf(
+           "port %0d: request %0d starts at %h, outside %h to %h",
+           port,
+           request.id,
+           to_bt(
+               start
+           ),
+           to_bt(
+               request.not_before
+           ),
+           to_bt(
+               request.not_after
+           )
+           ));
+    end
+    if (verbose) begin
+      $display("cycle %0d: port %0d %s tail %0d length %0d starts %h earliest %h", cycle, port,
+               request.protect ? "protected" : "best-effort", request.id, request.length, to_bt(
+               start), to_bt(request.earliest));
     end
     next_free[port] = start + length_time;
     bookings++;
@@ -441,6 +864,44 @@ module hfg_booker_tb;
              ));
       end
     end
+    // A best-effort cut-through booking passes the window test at its full length
+    if (!request.protect) begin
+      window_sequence recent[$];
+      bit fits;
+      bit guard_matches;
+      recent_sequences(port, cycle, recent);
+      fits = 1'b0;
+      guard_matches = 1'b0;
+      foreach (recent[index]) begin
+        if (window_fits(
+                recent[index], request.earliest, request.earliest + duration(port, request.length)
+            )) begin
+          fits = 1'b1;
+        end
+        if (expected_guard(
+                recent[index], request.earliest, duration(port, request.length)
+            ) == departure.guard_limit) begin
+          guard_matches = 1'b1;
+        end
+      end
+      if (!fits) begin
+        fail($sformatf(
+             "port %0d: best-effort cut-through %0d reaches into a guarded window", port, request.id
+             ));
+      end
+      if (!guard_matches) begin
+        fail($sformatf(
+             "port %0d: cut-through %0d guard limit %h for start %h",
+             port,
+             request.id,
+             departure.guard_limit,
+             departure.start
+             ));
+      end
+    end else if (departure.guard_limit != departure.start + bt_t'({1'b0, {(BT_W - 1) {1'b1}}})) begin
+      fail($sformatf(
+           "port %0d: guard limit %h for protected cut-through", port, departure.guard_limit));
+    end
     next_free[port] = request.earliest + duration(port, request.length);
     bookings++;
     departure_cycle[request.id] = cycle;
@@ -506,6 +967,73 @@ module hfg_booker_tb;
     end
   endtask
 
+  // A no-gap drop is the oldest best-effort request of its port, and no gap of the schedule
+  // around it takes its booking with room for the release delay
+  task automatic check_gap_drop(input int unsigned port, input int index);
+    fine_t first_start;
+    fine_t first_stop;
+    window_sequence recent[$];
+    request_t request;
+    fine_t need;
+    bit room;
+    request = pending[port][index];
+    // Bookings still in the departure queue are pending here too, so the order is checked only
+    // while the launcher takes every departure at once
+    for (int other = 0; other < index && launch_ready_percent == 100; other++) begin
+      if (!pending[port][other].protect) begin
+        fail($sformatf(
+             "port %0d: request %0d dropped for no gap ahead of request %0d",
+             port,
+             request.id,
+             pending[port][other].id
+             ));
+      end
+    end
+    need = duration(port, request.length) + guard_fine + period_fine + min_latency + ns(40);
+    room = 1'b0;
+    recent_sequences(port, cycle, recent);
+
+    // Under other traffic the gaps may be taken, but the request has met a window end at least
+    if (!strict_gaps) begin
+      foreach (recent[plan]) begin
+        if (recent[plan].first_after(
+                grid(history[request.accepted]), first_start, first_stop
+            ) && now() + SETUP_CYCLES * increment < first_stop) begin
+          room = 1'b1;
+        end
+      end
+      if (room && recent.size() == 1) begin
+        fail($sformatf("port %0d: request %0d dropped before a window ended", port, request.id));
+      end
+      gap_drops++;
+      return;
+    end
+    foreach (recent[plan]) begin
+      fine_t position;
+      fine_t window_start;
+      fine_t window_stop;
+      fine_t next_start;
+      fine_t next_stop;
+      position = grid(history[request.accepted]);
+      if (recent[plan].first_after(position, window_start, window_stop)) begin
+        for (int count = 0; count < 2 * hfg_booker_pkg::WINDOW_ENTRIES + 2; count++) begin
+          void'(recent[plan].first_after(window_stop, next_start, next_stop));
+          if (next_start >= window_stop + need) begin
+            room = 1'b1;
+          end
+          window_start = next_start;
+          window_stop  = next_stop;
+        end
+      end else begin
+        room = 1'b1;
+      end
+    end
+    if (room) begin
+      fail($sformatf("port %0d: request %0d dropped although a gap takes it", port, request.id));
+    end
+    gap_drops++;
+  endtask
+
   // Release of a dropped best-effort frame
   task automatic check_release();
     int found_port;
@@ -528,6 +1056,10 @@ module hfg_booker_tb;
     end
     if (pending[found_port][found].protect) begin
       fail($sformatf("protected request %0d dropped", pending[found_port][found].id));
+    end else if (gap_events[found_port] > 0 &&
+                 pending[found_port][found].best_effort_ahead < BEST_EFFORT_QUEUE) begin
+      gap_events[found_port]--;
+      check_gap_drop(found_port, found);
     end else if (pending[found_port][found].best_effort_ahead < BEST_EFFORT_QUEUE) begin
       fail($sformatf(
            "request %0d dropped with %0d best-effort requests ahead",
@@ -550,6 +1082,14 @@ module hfg_booker_tb;
           end else begin
             check_tail_departure(port, booker_launch_departure[port]);
           end
+        end
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (booker_stats_event[port].commit_refused) begin
+          refused_seen[port]++;
+        end
+        if (booker_stats_event[port].no_gap_drop) begin
+          gap_events[port]++;
         end
       end
       if (booker_buffer_release_valid && buffer_booker_release_ready) begin
@@ -887,6 +1427,273 @@ module hfg_booker_tb;
     drain("random");
   endtask
 
+
+  // Wait until LT reaches a time
+  task automatic wait_until(input fine_t time_value);
+    while (now() < time_value) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // Protected tail that must start exactly at its earliest time
+  task automatic send_protected_at(input int unsigned ingress, input int unsigned port,
+                                   input int unsigned length, input fine_t earliest);
+    request_t request;
+    request = make_request(1'b0, 1'b1, 1'b0, ingress, port, length, earliest);
+    request.exact = 1'b1;
+    request.expect_start = grid(earliest);
+    send_tail(request);
+  endtask
+
+  // Best-effort tail that must start in a span of time
+  task automatic send_best_effort_within(input int unsigned ingress, input int unsigned port,
+                                         input int unsigned length, input fine_t earliest,
+                                         input fine_t not_before, input fine_t not_after);
+    request_t request;
+    request = make_request(1'b0, 1'b0, 1'b0, ingress, port, length, earliest);
+    request.bounded = 1'b1;
+    request.not_before = not_before;
+    request.not_after = not_after;
+    send_tail(request);
+  endtask
+
+  // A released request starts after the window, within one decision of the set-up rule
+  function automatic fine_t release_bound(input fine_t window_stop);
+    return window_stop + min_latency + 16 * period();
+  endfunction
+
+  // Jumbo best-effort frame just before a window with protected frames booked in it
+  task automatic test_window_jumbo();
+    int unsigned port;
+    fine_t base;
+    fine_t window_start;
+    fine_t window_stop;
+    port = 0;
+    $display("cycle %0d: jumbo best-effort frame before a window on port %0d", cycle, port);
+    wait_free(port);
+    base = grid(now()) + ns(4000);
+    commit_windows(port, 12000, '{3000}, '{7000}, base, 1'b0);
+    window_start = base + ns(3000);
+    window_stop  = base + ns(7000);
+    wait_until(window_start - ns(1500));
+
+    // Protected frames booked in the window first, offered one at a time to keep their order
+    for (int unsigned index = 0; index < 3; index++) begin
+      send_protected_at(1 + index, port, 200 + 400 * index, window_start + ns(300 + 900 * index));
+      wait_cycles(10);
+    end
+    wait_cycles(20);
+
+    // The jumbo cannot end a guard band ahead of the window, and the frame behind it waits too
+    send_best_effort_within(5, port, 9600, now() + ns(200), window_stop, release_bound(window_stop
+                            ));
+    send_best_effort_within(6, port, 100, now() + ns(200), window_stop, release_bound(window_stop
+                            ) + ns(3200));
+    wait_cycles(100);
+
+    // Protected frames arriving while the jumbo waits keep their times
+    for (int unsigned index = 0; index < 2; index++) begin
+      send_protected_at(7 + index, port, 300, window_start + ns(3000 + 400 * index));
+      wait_cycles(10);
+    end
+    drain("window jumbo");
+  endtask
+
+  // Best-effort backlog built up in a window is booked back to back after it
+  task automatic test_window_backlog();
+    int unsigned port;
+    int unsigned drops_before;
+    fine_t window_start;
+    fine_t window_stop;
+    port = 0;
+    $display("cycle %0d: best-effort backlog released after a window on port %0d", cycle, port);
+    void'(sequences[port][$].first_after(now(), window_start, window_stop));
+    if (window_start < now()) begin
+      void'(sequences[port][$].first_after(window_stop, window_start, window_stop));
+    end
+    wait_until(window_start + ns(200));
+    drops_before = drops;
+    for (int unsigned index = 0; index < 24; index++) begin
+      request_t request;
+      request = make_request(1'b0, 1'b0, 1'b0, index, port, 400 + 4 * index, now() + ns(100));
+      if (index == 0) begin
+        request.bounded = 1'b1;
+        request.not_before = window_stop;
+        request.not_after = release_bound(window_stop);
+      end else begin
+        request.back_to_back = 1'b1;
+      end
+      send_tail(request);
+      wait_cycles(40);
+    end
+    drain("window backlog");
+    if (drops != drops_before) begin
+      fail($sformatf("%0d best-effort frames dropped from the backlog", drops - drops_before));
+    end
+  endtask
+
+  // A jumbo that fits no gap of the schedule is dropped after one cycle, smaller frames pass
+  task automatic test_window_no_gap();
+    int unsigned port;
+    int unsigned drops_before;
+    fine_t base;
+    port = 1 % NUM_PORTS;
+    $display("cycle %0d: best-effort jumbo with no fitting gap on port %0d", cycle, port);
+    wait_free(port);
+    base = grid(now()) + ns(3000);
+    commit_windows(port, 10000, '{0, 5000}, '{3000, 8000}, base, 1'b0);
+    wait_until(base + ns(1000));
+    drops_before = gap_drops;
+    send_tail(make_request(1'b0, 1'b0, 1'b0, 3, port, 9600, now() + ns(100)));
+    wait_cycles(50);
+    send_tail(make_request(1'b0, 1'b0, 1'b0, 4, port, 1000, now() + ns(100)));
+    send_tail(make_request(1'b0, 1'b0, 1'b0, 5, port, 4000, now() + ns(100)));
+    drain("window no gap");
+    if (gap_drops - drops_before != 1) begin
+      fail($sformatf("%0d no-gap drops, expected 1", gap_drops - drops_before));
+    end
+  endtask
+
+  // Best-effort cut-through is granted only if its full length passes the window test
+  task automatic test_window_cut_through();
+    int unsigned port;
+    fine_t window_start;
+    fine_t window_stop;
+    port = 1 % NUM_PORTS;
+    $display("cycle %0d: best-effort cut-through around windows on port %0d", cycle, port);
+    wait_free(port);
+    void'(sequences[port][$].first_after(now() + ns(1000), window_start, window_stop));
+    wait_until(window_start - ns(300));
+    expect_header(1'b0, 2, port, 1500, grid(now()) + 10 * period(), 0);
+    drain("cut-through into a window");
+    wait_until(window_stop + ns(10));
+    expect_header(1'b0, 3, port, 1000, grid(now()) + 10 * period(), 1);
+    drain("cut-through after a window");
+    wait_free(port);
+    expect_header(1'b1, 4, port, 1500, grid(now()) + 10 * period(), 1);
+    drain("protected cut-through");
+  endtask
+
+  // Admin table switch while frames are booked
+  task automatic test_window_switch();
+    int unsigned port;
+    fine_t base;
+    fine_t switch_time;
+    longint unsigned old_cycles;
+    request_t request;
+    port = 2 % NUM_PORTS;
+    $display("cycle %0d: admin table switch on port %0d", cycle, port);
+    wait_free(port);
+    base = grid(now()) + ns(3000);
+    commit_windows(port, 4000, '{0}, '{1000}, base, 1'b0);
+    wait_until(base + ns(500));
+
+    // A commit whose first window lies before next-free is refused
+    send_tail(make_request(1'b0, 1'b1, 1'b0, 1, port, 9600, now() + ns(400)));
+    wait_cycles(40);
+    commit_windows(port, 8000, '{500}, '{1500}, grid(now()) + ns(1500), 1'b1);
+    check_commits("short lead");
+    wait_free(port);
+
+    // Switch in the middle of an old gap, far enough ahead that the tracker still holds it
+    old_cycles  = longint'((now() - base + ns(20000)) / ns(4000));
+    switch_time = base + ns(4000 * old_cycles + 2500);
+    commit_windows(port, 8000, '{2000}, '{3000}, switch_time, 1'b0);
+    wait_cycles(4);
+    if (!booker_regs_window_pending[port]) begin
+      fail("switch not pending after the commit");
+    end
+    commit_refused_now(port, switch_time);
+    check_commits("commit while pending");
+
+    // Old window before the switch, a jumbo spanning it, then the first new window
+    wait_until(switch_time - ns(4000));
+    send_protected_at(2, port, 200, switch_time - ns(2400));
+    wait_until(switch_time - ns(2000));
+    request = make_request(1'b0, 1'b0, 1'b0, 3, port, 9600, switch_time - ns(1400));
+    request.exact = 1'b1;
+    request.expect_start = grid(switch_time - ns(1400));
+    send_tail(request);
+    wait_until(switch_time - ns(1200));
+    send_protected_at(4, port, 200, switch_time + ns(2100));
+    wait_cycles(10);
+    send_protected_at(5, port, 1000, switch_time + ns(2500));
+    wait_until(switch_time - ns(600));
+    send_best_effort_within(6, port, 9600, switch_time - ns(500), switch_time + ns(3000),
+                            release_bound(switch_time + ns(3000)));
+    drain("window switch");
+    if (booker_regs_window_pending[port]) begin
+      fail("switch still pending after its base time");
+    end
+  endtask
+
+  // Random traffic with windows on the first ports
+  task automatic test_window_random();
+    $display("cycle %0d: random traffic with windows for %0d cycles", cycle, WINDOW_RANDOM_CYCLES);
+    strict_gaps = 1'b0;
+    launch_ready_percent = 70;
+    release_ready_percent = 60;
+    for (int unsigned count = 0; count < WINDOW_RANDOM_CYCLES; count++) begin
+      // About half the line rate on each of the three ports
+      if ($urandom_range(999) < 15) begin
+        int unsigned ingress;
+        ingress = $urandom_range(NUM_PORTS - 1);
+        if (tail_queue[ingress].size() < 4) begin
+          send_tail(make_request(
+                    1'b0,
+                    1'($urandom_range(
+                        1
+                    )),
+                    $urandom_range(
+                        9
+                    ) == 0,
+                    ingress,
+                    $urandom_range(
+                        2
+                    ),
+                    ($urandom_range(
+                        9
+                    ) == 0) ? 1518 + $urandom_range(
+                        8082
+                    ) : 64 + $urandom_range(
+                        400
+                    ),
+                    now() + ns(
+                        $urandom_range(150))
+                    ));
+        end
+      end
+      if ($urandom_range(999) < 8 && header_queue.size() < 2) begin
+        send_header(make_request(
+                    1'b1,
+                    1'($urandom_range(
+                        1
+                    )),
+                    $urandom_range(
+                        7
+                    ) == 0,
+                    $urandom_range(
+                        NUM_PORTS - 1
+                    ),
+                    $urandom_range(
+                        2
+                    ),
+                    64 + $urandom_range(
+                        1454
+                    ),
+                    grid(
+                        now()
+                    ) + (3 + $urandom_range(
+                        12)) * period()
+                    ), 0);
+      end
+      @(negedge clk);
+    end
+    launch_ready_percent  = 100;
+    release_ready_percent = 100;
+    drain("window random");
+  endtask
+
   // Sequence
   initial begin
     cycle = -1;
@@ -920,6 +1727,7 @@ module hfg_booker_tb;
     regs_booker_config = '0;
     regs_booker_config.min_latency = latency_t'(MIN_LATENCY_NS << LATENCY_FRAC_W);
     regs_booker_config.ptp_margin = latency_t'(PTP_MARGIN_NS << LATENCY_FRAC_W);
+    regs_booker_config.guard_band = latency_t'(GUARD_BAND_NS << LATENCY_FRAC_W);
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       regs_booker_config.port[port].enable = 1'b1;
       regs_booker_config.port[port].overhead = OVERHEAD_W'(overhead[port]);
@@ -927,6 +1735,27 @@ module hfg_booker_tb;
     end
     time_booker_period = to_bt(increment);
     gap = (fine_t'(to_bt(increment)) << RESIDUE_W) + latency_fine(regs_booker_config.ptp_margin);
+    guard_fine = latency_fine(regs_booker_config.guard_band);
+    period_fine = fine_t'(to_bt(increment)) << RESIDUE_W;
+    window_spacing = 0;
+    strict_gaps = 1'b1;
+    verbose = $test$plusargs("VERBOSE");
+    gap_drops = 0;
+    deferred = 0;
+    window_limited = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      window_sequence empty;
+      empty = new(null, '0, 0);
+      sequences[port].push_back(empty);
+      sequence_from[port].push_back(0);
+      refused_expected[port] = 0;
+      refused_seen[port] = 0;
+      gap_events[port] = 0;
+    end
+    regs_booker_window_write = 1'b0;
+    regs_booker_window_write_data = '0;
+    regs_booker_window_commit = 1'b0;
+    regs_booker_window_commit_data = '0;
     mode_booker_header_valid = 1'b0;
     mode_booker_header = '0;
     mode_booker_tail_valid = '0;
@@ -952,10 +1781,22 @@ module hfg_booker_tb;
     test_queue_full();
     test_pending();
     test_random();
+    test_window_jumbo();
+    test_window_backlog();
+    test_window_no_gap();
+    test_window_cut_through();
+    test_window_switch();
+    test_window_random();
+    check_commits("end");
 
     $display(
         "summary: %0d bookings, %0d back-to-back with a residue, %0d grants, %0d refusals, %0d drops",
         bookings, chained, grants, refusals, drops);
+    $display("windows: %0d bookings limited by a window, %0d deferred past one, %0d no-gap drops",
+             window_limited, deferred, gap_drops);
+    if (window_limited == 0 || deferred == 0 || gap_drops == 0) begin
+      fail("the window tests booked nothing against a window");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -1,0 +1,122 @@
+// Window tracker checker
+module hfg_booker_tracker_checker
+  import hfg_pkg::*;
+  import hfg_booker_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             booker_tracker_read_slot,
+    input logic                             tracker_table_read,
+    input logic                             commit_start,
+    input logic                             commit_accept,
+    input logic                             commit_refuse,
+    input logic          [             1:0] commit_state_q,
+    input logic                             armed_q,
+    input window_count_t                    oper_count_q,
+    input logic          [             1:0] filled_q,
+    input bt_t           [WINDOW_SLOTS-1:0] slot_start,
+    input bt_t           [WINDOW_SLOTS-1:0] slot_stop,
+    input logic                             passed_valid_q,
+    input bt_t                              passed_stop_q,
+    input bt_t                              horizon_q,
+    input window_view_t                     tracker_calendar_view
+);
+
+  localparam int unsigned COMMIT_CYCLES = 6;
+
+  // Windows come in order and never overlap
+  for (genvar slot = 0; slot + 1 < WINDOW_SLOTS; slot++) begin : g_order
+    windows_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(filled_q) > slot + 1 |-> !bt_before(
+        slot_start[slot+1], slot_stop[slot]
+    ))
+    else
+      $error(
+          "window %0d starts at %h before window %0d ends at %h",
+          slot + 1,
+          $sampled(
+              slot_start[slot+1]
+          ),
+          slot,
+          $sampled(
+              slot_stop[slot]
+          )
+      );
+  end
+
+  windows_open :
+  assert property (@(posedge clk) disable iff (!rst_n) filled_q != '0 |-> bt_before(
+      slot_start[0], slot_stop[0]
+  ))
+  else $error("window at %h has no length", $sampled(slot_start[0]));
+
+  passed_before_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      passed_valid_q && filled_q != '0 |-> !bt_before(
+      slot_start[0], passed_stop_q
+  ))
+  else $error("current window starts before the end of the window passed");
+
+  // The window passed lies behind the horizon, which never moves back
+  passed_behind_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n) passed_valid_q |-> !bt_before(
+      horizon_q, passed_stop_q
+  ))
+  else
+    $error(
+        "window passed at %h ahead of the horizon %h", $sampled(passed_stop_q), $sampled(horizon_q)
+    );
+
+  // One table read per two cycles, in read slots
+  reads_in_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracker_table_read |-> booker_tracker_read_slot)
+  else $error("tracker read outside a read slot");
+
+  // Commits are answered within a few cycles, and windows are withheld meanwhile
+  commit_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_start |-> ##[1:COMMIT_CYCLES] (commit_accept || commit_refuse))
+  else $error("commit not answered within %0d cycles", COMMIT_CYCLES);
+
+  windows_withheld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_state_q != '0 |-> !tracker_calendar_view.ready)
+  else $error("windows offered while a commit is checked");
+
+  armed_has_windows :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> oper_count_q != '0)
+  else $error("switch pending on an empty table");
+
+  view_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        tracker_calendar_view.ready,
+        tracker_calendar_view.current.valid,
+        tracker_calendar_view.next.valid,
+        tracker_table_read
+      }
+  ))
+  else $error("window tracker control unknown");
+
+endmodule
+
+bind hfg_window_tracker hfg_booker_tracker_checker tracker_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .booker_tracker_read_slot(booker_tracker_read_slot),
+    .tracker_table_read      (tracker_table_read),
+    .commit_start            (commit_start),
+    .commit_accept           (commit_accept),
+    .commit_refuse           (commit_refuse),
+    .commit_state_q          (commit_state_q),
+    .armed_q                 (armed_q),
+    .oper_count_q            (oper_count_q),
+    .filled_q                (filled_q),
+    .slot_start              ({slot_q[2].start, slot_q[1].start, slot_q[0].start}),
+    .slot_stop               ({slot_q[2].stop, slot_q[1].stop, slot_q[0].stop}),
+    .passed_valid_q          (passed_valid_q),
+    .passed_stop_q           (passed_stop_q),
+    .horizon_q               (horizon_q),
+    .tracker_calendar_view   (tracker_calendar_view)
+);

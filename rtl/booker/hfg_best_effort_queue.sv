@@ -1,0 +1,185 @@
+// Best-effort request queue
+module hfg_best_effort_queue
+  import hfg_pkg::*;
+  import hfg_booker_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              push_valid,
+    input  queued_t                           push_data,
+    output logic                              head_valid,
+    output queued_t                           head,
+    input  logic                              pop,
+    output logic    [BEST_EFFORT_COUNT_W-1:0] count
+);
+
+  localparam int unsigned WORDS = BEST_EFFORT_DEPTH / 2;
+  localparam int unsigned POINTER_W = $clog2(WORDS);
+  localparam int unsigned STORED_W = POINTER_W + 1;
+
+  // Two requests per RAM word, the older one in the low half
+  typedef struct packed {
+    queued_t newer;
+    queued_t older;
+  } pair_t;
+
+  typedef logic [1:0] front_count_t;
+
+  // Front of the queue: the head and the request behind it
+  queued_t      [                    1:0] front_q;
+  queued_t      [                    1:0] front_next;
+  front_count_t                           front_count_q;
+  front_count_t                           front_count_next;
+  front_count_t                           remaining;
+
+  // Request waiting for a partner before it is written
+  logic                                   pending_valid_q;
+  queued_t                                pending_q;
+
+  // RAM words
+  logic         [          POINTER_W-1:0] write_pointer_q;
+  logic         [          POINTER_W-1:0] read_pointer_q;
+  logic         [           STORED_W-1:0] stored_q;
+  logic                                   reading_q;
+  logic                                   direct;
+  logic                                   pending_to_front;
+  logic                                   push_to_front;
+  logic                                   push_behind;
+  logic                                   write;
+  logic                                   read;
+  pair_t                                  write_data;
+  pair_t                                  read_data;
+  logic         [BEST_EFFORT_COUNT_W-1:0] count_q;
+
+  if ((BEST_EFFORT_DEPTH % 2) != 0 || WORDS < 2) begin : g_bad_depth
+    $error("hfg_best_effort_queue needs an even depth of at least 4");
+  end
+
+  // Move requests straight to the front while nothing older is stored or on its way
+  assign remaining = front_count_q - front_count_t'(pop);
+  assign direct = !reading_q && (stored_q == '0);
+  assign pending_to_front = direct && pending_valid_q && (remaining < 2'd2);
+  assign push_to_front = direct && push_valid && (!pending_valid_q || pending_to_front) &&
+      ((remaining + front_count_t'(pending_to_front)) < 2'd2);
+  assign push_behind = push_valid && !push_to_front;
+
+  // Write a pair on every second push, so a refill read never waits more than a cycle
+  assign write = push_behind && pending_valid_q && !pending_to_front;
+  assign read = !write && !reading_q && (stored_q != '0) && (remaining == '0);
+  assign write_data.newer = push_data;
+  assign write_data.older = pending_q;
+
+  hfg_ram_sp #(
+      .WIDTH($bits(pair_t)),
+      .DEPTH(WORDS)
+  ) storage (
+      .clk         (clk),
+      .enable      (write || read),
+      .write_enable(write),
+      .address     (write ? write_pointer_q : read_pointer_q),
+      .write_data  (write_data),
+      .read_data   (read_data)
+  );
+
+  // Pointers and counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pointer_q <= '0;
+    end else if (write) begin
+      write_pointer_q <= write_pointer_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pointer_q <= '0;
+    end else if (read) begin
+      read_pointer_q <= read_pointer_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_q <= '0;
+    end else if (write != read) begin
+      stored_q <= write ? stored_q + 1'b1 : stored_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q <= 1'b0;
+    end else begin
+      reading_q <= read;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (push_valid != pop) begin
+      count_q <= push_valid ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
+
+  // Keep a request alone until its partner comes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+    end else if (write) begin
+      pending_valid_q <= 1'b0;
+    end else if (push_behind) begin
+      pending_valid_q <= 1'b1;
+    end else if (pending_to_front) begin
+      pending_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_behind && !write) begin
+      pending_q <= push_data;
+    end
+  end
+
+  // Shift out the popped head, then append in age order
+  always_comb begin
+    front_next = front_q;
+    if (pop) begin
+      front_next[0] = front_q[1];
+    end
+    front_count_next = remaining;
+    if (reading_q) begin
+      front_next[0] = read_data.older;
+      front_next[1] = read_data.newer;
+      front_count_next = 2'd2;
+    end else begin
+      if (pending_to_front) begin
+        front_next[front_count_next[0]] = pending_q;
+        front_count_next = front_count_next + 1'b1;
+      end
+      if (push_to_front) begin
+        front_next[front_count_next[0]] = push_data;
+        front_count_next = front_count_next + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_count_q <= '0;
+    end else begin
+      front_count_q <= front_count_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop || reading_q || pending_to_front || push_to_front) begin
+      front_q <= front_next;
+    end
+  end
+
+  assign head_valid = front_count_q != '0;
+  assign head = front_q[0];
+  assign count = count_q;
+
+endmodule
