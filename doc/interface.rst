@@ -532,8 +532,8 @@ and the booking rules below hold. A refused frame continues as store-and-forward
 
 ``CT_LATENCY`` never holds less than its minimum (see Requests and grants), so every frame that
 meets the budget also meets the decision deadline. With the reset ``CT_LATENCY`` the first beat
-leaves in cycle 23 for frequency words above about -175 ppm and in cycle 24 below that. The first
-byte therefore leaves at most 24 cycles after it arrived.
+leaves in cycle 23 across the whole frequency word range of +-200 ppm, so the first byte leaves 23
+cycles after it arrived.
 
 The launcher follows the frame on the ingress tap. Beat ``n`` (``n`` >= 1) is presented no earlier
 than the first cycle whose LT is at least ``L + 8 x n x B'``, the due time rounded up to
@@ -669,12 +669,12 @@ of its class is pending, so frames of one flow never overtake each other.
    * - Value
      - ns
      - Register (2^-16 ns)
-   * - minimum, at least 22 increments at +200 ppm
-     - 51.7764
-     - 0x0033_C6BF
-   * - reset value
-     - 54.1082
-     - 0x0036_1BB1
+   * - minimum, 22 increments at +200 ppm, rounded up
+     - 51.7751
+     - 0x0033_C66B
+   * - reset value, 23 increments at -200 ppm, rounded down
+     - 54.1068
+     - 0x0036_1B58
 
 Queues
 ~~~~~~
@@ -1132,7 +1132,7 @@ Global registers
    * - 0x0040
      - ``CT_LATENCY``
      - RW
-     - 0x0036_1BB1
+     - 0x0036_1B58
      - cut-through latency, clamped to its minimum
    * - 0x0044
      - ``SF_LATENCY``

@@ -40,9 +40,13 @@ rtl/time/hfg_time_pkg.sv
 rtl/regs/hfg_regs_pkg.sv
 rtl/time/hfg_time_scale.sv
 rtl/time/hfg_time_convert.sv
+rtl/time/hfg_time_convert_arbiter.sv
 rtl/time/hfg_time_base.sv
 rtl/regs/hfg_stats_counter.sv
 rtl/regs/hfg_stats.sv
+rtl/regs/hfg_regs_time.sv
+rtl/regs/hfg_regs_pon.sv
+rtl/regs/hfg_regs_window.sv
 rtl/regs/hfg_regs.sv
 rtl/buffer/hfg_round_robin.sv
 rtl/buffer/hfg_bank_array.sv

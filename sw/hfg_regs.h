@@ -74,6 +74,12 @@
 #define HFG_FREE_CELLS_LOW          0x0804u
 #define HFG_STATS_COMMAND           0x0808u
 
+/* Global PON counters: read LO first, which latches HI */
+#define HFG_PON_LATE_LO             0x0810u
+#define HFG_PON_LATE_HI             0x0814u
+#define HFG_PON_SKIP_LO             0x0818u
+#define HFG_PON_SKIP_HI             0x081Cu
+
 /* Per-port counters: read LO first, which latches HI */
 #define HFG_COUNTER_BASE            0x1000u
 #define HFG_COUNTER_PORT_STRIDE     0x0100u
@@ -108,11 +114,35 @@
 #define HFG_COUNTER_LATE_DROP        23u
 #define HFG_NUM_COUNTERS             24u
 
-/* Ranges kept for the window tables and the PON patterns */
-#define HFG_WINDOW_BASE             0x4000u
-#define HFG_WINDOW_LAST             0x7FFFu
-#define HFG_PATTERN_BASE            0x8000u
-#define HFG_PATTERN_LAST            0x8FFFu
+/* Window table staging, entry write and commit */
+#define HFG_WINDOW_PORT             0x4000u
+#define HFG_WINDOW_INDEX            0x4004u
+#define HFG_WINDOW_START            0x4008u
+#define HFG_WINDOW_STOP             0x400Cu
+#define HFG_WINDOW_WRITE            0x4010u
+#define HFG_WINDOW_STATUS           0x4014u
+#define HFG_WINDOW_CYCLE_TIME       0x4020u
+#define HFG_WINDOW_COUNT            0x4024u
+#define HFG_WINDOW_BASE_FRAC        0x4028u
+#define HFG_WINDOW_BASE_NS          0x402Cu
+#define HFG_WINDOW_BASE_SEC_LO      0x4030u
+#define HFG_WINDOW_BASE_SEC_HI      0x4034u
+#define HFG_WINDOW_COMMIT           0x4038u
+
+/* PON pattern staging and commit */
+#define HFG_PON_LEAD                0x8000u
+#define HFG_PON_STATUS              0x8004u
+#define HFG_PON_INDEX               0x8008u
+#define HFG_PON_CTRL                0x800Cu
+#define HFG_PON_PERIOD_FRAC         0x8010u
+#define HFG_PON_PERIOD_NS           0x8014u
+#define HFG_PON_OFFSET              0x8018u
+#define HFG_PON_BYTES               0x801Cu
+#define HFG_PON_BASE_FRAC           0x8020u
+#define HFG_PON_BASE_NS             0x8024u
+#define HFG_PON_BASE_SEC_LO         0x8028u
+#define HFG_PON_BASE_SEC_HI         0x802Cu
+#define HFG_PON_COMMIT              0x8030u
 
 /* Register values and fields */
 #define HFG_ID_VALUE                       0x48464757u
@@ -134,6 +164,7 @@
 #define HFG_ERROR_NO_CELL                  (1u << 3)
 #define HFG_ERROR_APB                      (1u << 4)
 #define HFG_ERROR_CONVERT_RANGE            (1u << 5)
+#define HFG_ERROR_PON_COMMIT_REFUSED       (1u << 6)
 
 #define HFG_CLASS_TABLE_PROTECT(c)         (1u << (c))
 #define HFG_CLASS_TABLE_CUT_THROUGH(c)     (1u << (8u + (c)))
@@ -174,16 +205,34 @@
 
 #define HFG_STATS_COMMAND_RESET_WATERMARK  (1u << 0)
 
-/* Reset values of the timing registers */
+#define HFG_WINDOW_NS_MASK                 0x01FFFFFFu
+#define HFG_WINDOW_WRITE_ENTRY             (1u << 0)
+#define HFG_WINDOW_COMMIT_TABLE            (1u << 0)
+#define HFG_WINDOW_STATUS_PENDING(p)       (1u << (p))
+
+#define HFG_PON_LEAD_MASK                  0x3FFFFFFFu
+#define HFG_PON_STATUS_BUSY                (1u << 0)
+#define HFG_PON_STATUS_ACTIVE_SHIFT        16u
+#define HFG_PON_STATUS_ACTIVE_MASK         0xFFFF0000u
+#define HFG_PON_CTRL_ENABLE                (1u << 0)
+#define HFG_PON_CTRL_ALLOC_ID_SHIFT        16u
+#define HFG_PON_CTRL_ALLOC_ID_MASK         0xFFFF0000u
+#define HFG_PON_BYTES_MASK                 0x00FFFFFFu
+#define HFG_PON_COMMIT_WRITE               (1u << 0)
+
+/* Reset values and limits. CT_LATENCY is stored as at least HFG_CT_LATENCY_MIN. The formal
+   build resets PROTECTED_RESERVE to a quarter of its 16 cells. */
 #define HFG_TIME_INCR_NS_RESET             0x00000002u
-#define HFG_TIME_INCR_FRAC_RESET           0x5A5A5A58u
+#define HFG_TIME_INCR_FRAC_RESET           0x5A5A5A5Au
 #define HFG_PORT_BYTE_TIME_LO_RESET        0xEB851EB9u
 #define HFG_PORT_BYTE_TIME_HI_RESET        0x00000051u
 #define HFG_PORT_CTRL_RESET                0x00001401u
-#define HFG_CT_LATENCY_MIN                 0x00361E1Eu
+#define HFG_CT_LATENCY_RESET               0x00361B58u
+#define HFG_CT_LATENCY_MIN                 0x0033C66Bu
+#define HFG_SF_LATENCY_RESET               0x00C00000u
 #define HFG_TOD_STEP_NS_LIMIT              999999983u
-#define HFG_MIN_LATENCY_RESET              0x004B4B4Bu
-#define HFG_PTP_MARGIN_RESET               0x00010000u
+#define HFG_MIN_LATENCY_RESET              0x00600000u
+#define HFG_PTP_MARGIN_RESET               0x00020000u
 #define HFG_PROTECTED_RESERVE_RESET        0x00000040u
 
 #endif

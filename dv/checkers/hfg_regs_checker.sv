@@ -1,6 +1,7 @@
 // APB slave checker
 module hfg_regs_checker
   import hfg_pkg::*;
+  import hfg_regs_pkg::*;
 (
     input logic                  clk,
     input logic                  rst_n,
@@ -15,11 +16,22 @@ module hfg_regs_checker
     input logic                  irq,
     input logic                  regs_class_flow_write,
     input logic                  regs_time_tod_load,
-    input logic                  regs_time_tod_step
+    input logic                  regs_time_tod_step,
+    input logic                  regs_pon_pattern_write,
+    input logic                  pon_regs_pattern_ready,
+    input logic                  regs_booker_window_write,
+    input logic                  regs_booker_window_commit
 );
 
-  // Longest wait: a counter read takes six cycles after the setup phase
+  // Longest wait: a counter read takes six cycles after the setup phase, a flow commit eight
   localparam int unsigned MAX_WAIT = 8;
+
+  // A PON commit waits for the scheduler, which is busy for at most two conversions and its
+  // table write, and a window commit for a software conversion and its own
+  localparam int unsigned MAX_COMMIT_WAIT = 1024;
+
+  logic [$clog2(MAX_COMMIT_WAIT+1):0] wait_count_q;
+  logic                               commit_access;
 
   // No transfer completes in reset
   a_ready_low_in_reset :
@@ -48,9 +60,22 @@ module hfg_regs_checker
   a_ready_single :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
 
+  assign commit_access = apb_pwrite && (({apb_paddr[APB_ADDR_W-1:2], 2'b00} == ADDR_PON_COMMIT) ||
+                                        ({apb_paddr[APB_ADDR_W-1:2], 2'b00} == ADDR_WINDOW_COMMIT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count_q <= '0;
+    end else if (apb_psel && apb_penable && !apb_pready) begin
+      wait_count_q <= wait_count_q + 1'b1;
+    end else begin
+      wait_count_q <= '0;
+    end
+  end
+
   a_ready_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   apb_psel && apb_penable |-> ##[0:MAX_WAIT] apb_pready);
+                   wait_count_q <= (commit_access ? MAX_COMMIT_WAIT : MAX_WAIT));
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
@@ -63,12 +88,36 @@ module hfg_regs_checker
   // Outputs to the other units
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {irq, regs_class_flow_write, regs_time_tod_load, regs_time_tod_step}
+      {
+        irq,
+        regs_class_flow_write,
+        regs_time_tod_load,
+        regs_time_tod_step,
+        regs_pon_pattern_write,
+        regs_booker_window_write,
+        regs_booker_window_commit
+      }
   ));
 
-  a_flow_write_single :
+  // Flow commits are one cycle long and at least FLOW_COMMIT_SPACING cycles apart
+  a_flow_write_spaced :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   regs_class_flow_write |=> !regs_class_flow_write);
+                   regs_class_flow_write |=> !regs_class_flow_write [* FLOW_COMMIT_SPACING - 1]);
+
+  // A PON commit is one cycle long and presented only while the scheduler is ready
+  a_pon_write_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_pon_pattern_write |-> pon_regs_pattern_ready);
+
+  a_pon_write_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_pon_pattern_write |=> !regs_pon_pattern_write);
+
+  // The booker takes window writes and commits at least two cycles apart
+  a_window_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_booker_window_write || regs_booker_window_commit |=>
+                   !(regs_booker_window_write || regs_booker_window_commit));
 
   a_load_step_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(regs_time_tod_load && regs_time_tod_step));

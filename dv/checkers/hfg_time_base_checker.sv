@@ -5,6 +5,14 @@ module hfg_time_base_checker
 (
     input logic       clk,
     input logic       rst_n,
+    input logic       regs_time_convert_valid,
+    input tod_t       regs_time_convert_tod,
+    input logic       time_regs_convert_ready,
+    input logic       time_regs_convert_valid,
+    input logic       pon_time_convert_valid,
+    input tod_t       pon_time_convert_tod,
+    input logic       time_pon_convert_ready,
+    input logic       time_pon_convert_valid,
     input fine_incr_t count_incr,
     input lt_t        lt_lead,
     input logic       load_arm_q,
@@ -29,7 +37,12 @@ module hfg_time_base_checker
 
   logic       [FINE_LT_W-1:0] reference_q;
   logic       [          2:0] running_q;
-  fine_incr_t                 incr_previous_q;
+  fine_incr_t [          1:0] incr_previous_q;
+  logic                       regs_waiting_q;
+  logic                       pon_waiting_q;
+  logic                       pon_first_q;
+  logic                       regs_accept;
+  logic                       pon_accept;
   lt_t                        lt_previous_q;
   tod_t                       tod_previous_q;
   logic       [          3:0] change_history_q;
@@ -42,14 +55,14 @@ module hfg_time_base_checker
         linear_t'(tod.frac);
   endfunction
 
-  // Reference LT as one full-width accumulator, which the lead value follows a cycle late
+  // Reference LT as one full-width accumulator, which the lead value follows two cycles late
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reference_q     <= fine_lt_after(SETUP);
-      incr_previous_q <= DEFAULT_FINE_INCR;
+      incr_previous_q <= {2{DEFAULT_FINE_INCR}};
     end else begin
-      reference_q     <= reference_q + FINE_LT_W'(incr_previous_q);
-      incr_previous_q <= count_incr;
+      reference_q     <= reference_q + FINE_LT_W'(incr_previous_q[1]);
+      incr_previous_q <= {incr_previous_q[0], count_incr};
     end
   end
 
@@ -116,5 +129,62 @@ module hfg_time_base_checker
   a_tod_follows_lt :
   assert property (@(posedge clk) disable iff (!rst_n)
                    change_history_q == '0 && !load_arm_q && !step_arm_q |-> tod_delta == lt_delta);
+
+  // Conversion requests: one outstanding in all, each answer to the requester that asked
+  assign regs_accept = regs_time_convert_valid && time_regs_convert_ready;
+  assign pon_accept  = pon_time_convert_valid && time_pon_convert_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_waiting_q <= 1'b0;
+      pon_waiting_q  <= 1'b0;
+      pon_first_q    <= 1'b0;
+    end else begin
+      if (regs_accept) begin
+        regs_waiting_q <= 1'b1;
+        pon_first_q    <= 1'b1;
+      end else if (time_regs_convert_valid) begin
+        regs_waiting_q <= 1'b0;
+      end
+      if (pon_accept) begin
+        pon_waiting_q <= 1'b1;
+        pon_first_q   <= 1'b0;
+      end else if (time_pon_convert_valid) begin
+        pon_waiting_q <= 1'b0;
+      end
+    end
+  end
+
+  a_convert_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(regs_accept && pon_accept) &&
+                   !((regs_accept || pon_accept) && (regs_waiting_q || pon_waiting_q)));
+
+  a_regs_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) time_regs_convert_valid |-> regs_waiting_q);
+
+  a_pon_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) time_pon_convert_valid |-> pon_waiting_q);
+
+  // On a tie the requester not served last goes first
+  a_convert_tie_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_time_convert_valid && pon_time_convert_valid &&
+                   (regs_accept || pon_accept) |-> (pon_accept == pon_first_q));
+
+  // Requesters hold their request until it is taken
+  a_regs_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_time_convert_valid && !time_regs_convert_ready |=>
+                   regs_time_convert_valid && $stable(
+      regs_time_convert_tod
+  ));
+
+  a_pon_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pon_time_convert_valid && !time_pon_convert_ready |=>
+                   pon_time_convert_valid && $stable(
+      pon_time_convert_tod
+  ));
 
 endmodule

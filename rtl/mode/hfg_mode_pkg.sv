@@ -28,7 +28,6 @@ package hfg_mode_pkg;
     port_t         egress;
     status_t       status;
     frame_len_t    max_len;
-    bt_t           departure;
     ts_t           sfd;
     corr_t         correction;
   } context_t;

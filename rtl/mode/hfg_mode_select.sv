@@ -241,7 +241,6 @@ module hfg_mode_select
     desc_context.egress = desc_egress;
     desc_context.status = class_mode_desc.status;
     desc_context.max_len = class_mode_desc.max_len;
-    desc_context.departure = ct_departure;
     desc_context.sfd = class_mode_desc.sfd;
     desc_context.correction = class_mode_desc.correction;
   end
@@ -309,7 +308,6 @@ module hfg_mode_select
         stored_drop = 1'b1;
       end else if (head_cut_through[port]) begin
         stored_drop = 1'b1;
-        tail_event[port].ct_bad_tail_drop = tail.fcs_error && bt_before(tail.tail, head.departure);
       end else if (head.outcome == HEAD_DISABLED) begin
         tail_event[port].disabled_drop = 1'b1;
       end else if (head.outcome == HEAD_RESERVE) begin

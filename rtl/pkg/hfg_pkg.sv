@@ -347,7 +347,6 @@ package hfg_pkg;
     logic oversize_drop;
     logic reserve_drop;
     logic disabled_drop;
-    logic ct_bad_tail_drop;
   } mode_event_t;
 
   typedef struct packed {
@@ -362,6 +361,7 @@ package hfg_pkg;
     logic       stomp;
     logic       late_launch;
     logic       late_drop;
+    logic       ct_bad_tail_drop;
   } launcher_event_t;
 
   // Latency register to booking time

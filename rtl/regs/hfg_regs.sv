@@ -3,58 +3,72 @@ module hfg_regs
   import hfg_build_pkg::*;
   import hfg_pkg::*;
   import hfg_time_pkg::*;
+  import hfg_pon_pkg::*;
+  import hfg_booker_pkg::*;
   import hfg_regs_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             apb_psel,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  apb_psel,
     // A transfer starts on PSEL alone, so one whose setup phase fell in reset still completes.
     // Address bits 1:0 and the protection attributes are ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                             apb_penable,
-    input  logic                             apb_pwrite,
-    input  logic          [  APB_ADDR_W-1:0] apb_paddr,
-    input  logic          [  APB_DATA_W-1:0] apb_pwdata,
-    input  logic          [APB_DATA_W/8-1:0] apb_pstrb,
-    input  logic          [             2:0] apb_pprot,
+    input  logic                                  apb_penable,
+    input  logic                                  apb_pwrite,
+    input  logic           [      APB_ADDR_W-1:0] apb_paddr,
+    input  logic           [      APB_DATA_W-1:0] apb_pwdata,
+    input  logic           [    APB_DATA_W/8-1:0] apb_pstrb,
+    input  logic           [                 2:0] apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          [  APB_DATA_W-1:0] apb_prdata,
-    output logic                             apb_pready,
-    output logic                             apb_pslverr,
-    output logic                             irq,
-    output config_t                          regs_config,
-    output logic                             regs_class_flow_write,
-    output flow_t                            regs_class_flow_index,
-    output flow_entry_t                      regs_class_flow_entry,
-    output byte_time_t    [   NUM_PORTS-1:0] regs_time_byte_time,
-    output logic          [   NUM_PORTS-1:0] regs_time_byte_time_write,
-    output incr_t                            regs_time_incr,
-    output logic                             regs_time_incr_write,
-    output freq_t                            regs_time_freq,
-    output logic                             regs_time_freq_write,
-    output logic                             regs_time_tod_load,
-    output tod_t                             regs_time_tod_load_value,
-    output logic                             regs_time_tod_step,
-    output tod_step_t                        regs_time_tod_step_value,
-    output logic                             regs_time_convert_valid,
-    output tod_t                             regs_time_convert_tod,
-    input  logic                             time_regs_convert_ready,
-    input  logic                             time_regs_convert_valid,
-    input  lt_t                              time_regs_convert_lt,
-    input  logic                             time_regs_convert_error,
-    input  fine_incr_t                       time_regs_incr,
-    input  logic                             time_regs_busy,
-    input  lt_t                              time_lt,
-    input  tod_t                             time_tod,
-    input  byte_time_t    [   NUM_PORTS-1:0] time_byte_time,
-    output logic                             regs_stats_read_valid,
-    output counter_read_t                    regs_stats_read,
-    input  logic                             stats_regs_read_valid,
-    input  word_t                            stats_regs_read_data,
-    output logic                             regs_stats_watermark_reset,
-    input  cell_count_t                      stats_regs_free_cells,
-    input  cell_count_t                      stats_regs_free_low,
-    input  stats_error_t                     stats_regs_error
+    output logic           [      APB_DATA_W-1:0] apb_prdata,
+    output logic                                  apb_pready,
+    output logic                                  apb_pslverr,
+    output logic                                  irq,
+    output config_t                               regs_config,
+    output logic                                  regs_class_flow_write,
+    output flow_t                                 regs_class_flow_index,
+    output flow_entry_t                           regs_class_flow_entry,
+    output byte_time_t     [       NUM_PORTS-1:0] regs_time_byte_time,
+    output logic           [       NUM_PORTS-1:0] regs_time_byte_time_write,
+    output incr_t                                 regs_time_incr,
+    output logic                                  regs_time_incr_write,
+    output freq_t                                 regs_time_freq,
+    output logic                                  regs_time_freq_write,
+    output logic                                  regs_time_tod_load,
+    output tod_t                                  regs_time_tod_load_value,
+    output logic                                  regs_time_tod_step,
+    output tod_step_t                             regs_time_tod_step_value,
+    output logic                                  regs_time_convert_valid,
+    output tod_t                                  regs_time_convert_tod,
+    input  logic                                  time_regs_convert_ready,
+    input  logic                                  time_regs_convert_valid,
+    input  lt_t                                   time_regs_convert_lt,
+    input  logic                                  time_regs_convert_error,
+    input  fine_incr_t                            time_regs_incr,
+    input  logic                                  time_regs_busy,
+    input  lt_t                                   time_lt,
+    input  tod_t                                  time_tod,
+    input  byte_time_t     [       NUM_PORTS-1:0] time_byte_time,
+    output logic                                  regs_pon_pattern_write,
+    output pattern_index_t                        regs_pon_pattern_index,
+    output pon_pattern_t                          regs_pon_pattern,
+    output lead_t                                 regs_pon_lead,
+    input  logic                                  pon_regs_pattern_ready,
+    input  logic                                  pon_regs_commit_refused,
+    input  logic           [NUM_PON_PATTERNS-1:0] pon_regs_active,
+    output logic                                  regs_booker_window_write,
+    output window_write_t                         regs_booker_window_write_data,
+    output logic                                  regs_booker_window_commit,
+    output window_commit_t                        regs_booker_window_commit_data,
+    input  logic           [       NUM_PORTS-1:0] booker_regs_window_pending,
+    output logic                                  regs_stats_read_valid,
+    output counter_read_t                         regs_stats_read,
+    input  logic                                  stats_regs_read_valid,
+    input  word_t                                 stats_regs_read_data,
+    output logic                                  regs_stats_watermark_reset,
+    input  cell_count_t                           stats_regs_free_cells,
+    input  cell_count_t                           stats_regs_free_low,
+    input  stats_error_t                          stats_regs_error
 );
 
   localparam int unsigned STRB_W = APB_DATA_W / 8;
@@ -76,16 +90,36 @@ module hfg_regs
   logic                                            slverr_q;
 
   // Execute stage
+  logic                                            hold_q;
+  logic                                            execute_active;
+  logic                                            execute_done;
+  logic                                            hold;
+  logic                                            flow_hold;
   word_t                                           byte_mask;
   word_t                                           read_value;
   word_t                                           write_value;
   word_t                                           write_bits;
-  logic                                            execute;
   logic                                            counter_read;
   logic                                            value_error;
   logic                                            access_error;
   logic                                            write_enable;
+  logic                                            command_active;
   logic                                            respond;
+
+  // Register groups
+  word_t                                           time_access_data;
+  logic                                            time_access_error;
+  logic                                            time_access_range;
+  word_t                                           pon_access_data;
+  logic                                            pon_access_error;
+  logic                                            pon_access_hold;
+  word_t                                           window_access_data;
+  logic                                            window_access_error;
+  logic                                            window_access_hold;
+  logic                                            window_access_range;
+  logic                                            time_window_busy;
+  logic                                            window_time_convert_valid;
+  tod_t                                            window_time_convert_tod;
 
   // Registers
   word_t                                           scratch_q;
@@ -101,35 +135,20 @@ module hfg_regs
   latency_t                                        guard_band_q;
   cell_count_t                                     protected_reserve_q;
   class_entry_t  [NUM_CLASSES-1:0]                 class_table_q;
-  incr_t                                           incr_q;
-  logic          [     FRAC_W-1:0]                 incr_frac_shadow_q;
-  freq_t                                           freq_q;
-  tod_t                                            tod_load_q;
-  tod_step_t                                       tod_step_q;
-  tod_t                                            snap_tod_q;
-  lt_t                                             snap_lt_q;
-  tod_t                                            conv_tod_q;
-  lt_t                                             conv_lt_q;
-  logic                                            conv_pending_q;
-  logic                                            conv_flight_q;
-  logic                                            conv_done_q;
-  logic                                            conv_error_q;
   logic          [  NUM_PORTS-1:0]                 port_enable_q;
   logic          [  NUM_PORTS-1:0][OVERHEAD_W-1:0] port_overhead_q;
   byte_time_t    [  NUM_PORTS-1:0]                 port_byte_time_q;
   word_t         [  NUM_PORTS-1:0]                 byte_time_shadow_q;
   latency_t      [  NUM_PORTS-1:0]                 ingress_latency_q;
   latency_t      [  NUM_PORTS-1:0]                 egress_latency_q;
+  logic          [  NUM_PORTS-1:0]                 port_selected;
   flow_t                                           flow_index_q;
   flow_entry_t                                     flow_entry_q;
+  logic          [ FLOW_GAP_W-1:0]                 flow_gap_q;
 
   // Single-cycle pulses to the other units
   logic                                            flow_write_q;
-  logic                                            incr_write_q;
-  logic                                            freq_write_q;
   logic          [  NUM_PORTS-1:0]                 byte_time_write_q;
-  logic                                            tod_load_pulse_q;
-  logic                                            tod_step_pulse_q;
   logic                                            watermark_reset_q;
   logic                                            stats_read_valid_q;
   counter_read_t                                   stats_read_q;
@@ -174,6 +193,13 @@ module hfg_regs
     end
   end
 
+  // Select the addressed port once for every per-port register
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      port_selected[port] = (decode_q.port == port_t'(port));
+    end
+  end
+
   // Expand byte strobes
   always_comb begin
     for (int unsigned lane = 0; lane < STRB_W; lane++) begin
@@ -204,49 +230,30 @@ module hfg_regs
           read_value[CLASS_TABLE_CUT_THROUGH_LSB+index] = class_table_q[index].cut_through;
         end
       end
-      REG_TIME_INCR_FRAC: read_value = incr_q.frac;
-      REG_TIME_INCR_NS: read_value = word_t'(incr_q.ns);
-      REG_TIME_FREQ: read_value = freq_q;
-      REG_TIME_STATUS: begin
-        read_value[TIME_STATUS_UPDATE_BUSY_BIT]   = time_regs_busy;
-        read_value[TIME_STATUS_CONVERT_BUSY_BIT]  = conv_pending_q || conv_flight_q;
-        read_value[TIME_STATUS_CONVERT_DONE_BIT]  = conv_done_q;
-        read_value[TIME_STATUS_CONVERT_ERROR_BIT] = conv_error_q;
-      end
-      REG_TIME_INCR_EFF_LO: read_value = time_regs_incr[APB_DATA_W-1:0];
-      REG_TIME_INCR_EFF_HI: read_value = word_t'(time_regs_incr[FINE_INCR_W-1:APB_DATA_W]);
-      REG_TOD_LOAD_FRAC: read_value = tod_load_q.frac;
-      REG_TOD_LOAD_NS: read_value = word_t'(tod_load_q.ns);
-      REG_TOD_LOAD_SEC_LO: read_value = tod_load_q.sec[APB_DATA_W-1:0];
-      REG_TOD_LOAD_SEC_HI: read_value = word_t'(tod_load_q.sec[TOD_SEC_W-1:APB_DATA_W]);
-      REG_TOD_STEP_FRAC: read_value = tod_step_q.frac;
-      REG_TOD_STEP_NS: read_value = tod_step_q.ns;
-      REG_SNAP_TOD_FRAC: read_value = snap_tod_q.frac;
-      REG_SNAP_TOD_NS: read_value = word_t'(snap_tod_q.ns);
-      REG_SNAP_TOD_SEC_LO: read_value = snap_tod_q.sec[APB_DATA_W-1:0];
-      REG_SNAP_TOD_SEC_HI: read_value = word_t'(snap_tod_q.sec[TOD_SEC_W-1:APB_DATA_W]);
-      REG_SNAP_LT_FRAC: read_value = snap_lt_q.frac;
-      REG_SNAP_LT_NS_LO: read_value = snap_lt_q.ns[APB_DATA_W-1:0];
-      REG_SNAP_LT_NS_HI: read_value = word_t'(snap_lt_q.ns[LT_NS_W-1:APB_DATA_W]);
-      REG_CONV_TOD_FRAC: read_value = conv_tod_q.frac;
-      REG_CONV_TOD_NS: read_value = word_t'(conv_tod_q.ns);
-      REG_CONV_TOD_SEC_LO: read_value = conv_tod_q.sec[APB_DATA_W-1:0];
-      REG_CONV_TOD_SEC_HI: read_value = word_t'(conv_tod_q.sec[TOD_SEC_W-1:APB_DATA_W]);
-      REG_CONV_LT_FRAC: read_value = conv_lt_q.frac;
-      REG_CONV_LT_NS_LO: read_value = conv_lt_q.ns[APB_DATA_W-1:0];
-      REG_CONV_LT_NS_HI: read_value = word_t'(conv_lt_q.ns[LT_NS_W-1:APB_DATA_W]);
       REG_PORT_CTRL: begin
-        read_value[PORT_CTRL_ENABLE_BIT] = port_enable_q[decode_q.port];
-        read_value[PORT_CTRL_OVERHEAD_LSB+:OVERHEAD_W] = port_overhead_q[decode_q.port];
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if (port_selected[port]) begin
+            read_value[PORT_CTRL_ENABLE_BIT] = port_enable_q[port];
+            read_value[PORT_CTRL_OVERHEAD_LSB+:OVERHEAD_W] = port_overhead_q[port];
+          end
+        end
       end
-      REG_PORT_BYTE_TIME_LO: read_value = port_byte_time_q[decode_q.port][APB_DATA_W-1:0];
-      REG_PORT_BYTE_TIME_HI:
-      read_value = word_t'(port_byte_time_q[decode_q.port][BYTE_TIME_W-1:APB_DATA_W]);
-      REG_PORT_INGRESS_LATENCY: read_value = ingress_latency_q[decode_q.port];
-      REG_PORT_EGRESS_LATENCY: read_value = egress_latency_q[decode_q.port];
-      REG_PORT_SCALED_LO: read_value = time_byte_time[decode_q.port][APB_DATA_W-1:0];
-      REG_PORT_SCALED_HI:
-      read_value = word_t'(time_byte_time[decode_q.port][BYTE_TIME_W-1:APB_DATA_W]);
+      REG_PORT_BYTE_TIME_LO, REG_PORT_BYTE_TIME_HI, REG_PORT_INGRESS_LATENCY,
+          REG_PORT_EGRESS_LATENCY, REG_PORT_SCALED_LO, REG_PORT_SCALED_HI: begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if (port_selected[port]) begin
+            case (decode_q.id)
+              REG_PORT_BYTE_TIME_LO: read_value = port_byte_time_q[port][APB_DATA_W-1:0];
+              REG_PORT_BYTE_TIME_HI:
+              read_value = word_t'(port_byte_time_q[port][BYTE_TIME_W-1:APB_DATA_W]);
+              REG_PORT_INGRESS_LATENCY: read_value = ingress_latency_q[port];
+              REG_PORT_EGRESS_LATENCY: read_value = egress_latency_q[port];
+              REG_PORT_SCALED_LO: read_value = time_byte_time[port][APB_DATA_W-1:0];
+              default: read_value = word_t'(time_byte_time[port][BYTE_TIME_W-1:APB_DATA_W]);
+            endcase
+          end
+        end
+      end
       REG_FLOW_INDEX: read_value = word_t'(flow_index_q);
       REG_FLOW_DA_LO: read_value = flow_entry_q.key.da[APB_DATA_W-1:0];
       REG_FLOW_DA_HI: read_value = word_t'(flow_entry_q.key.da[MAC_W-1:APB_DATA_W]);
@@ -266,31 +273,19 @@ module hfg_regs
       end
       REG_FREE_CELLS: read_value = word_t'(stats_regs_free_cells);
       REG_FREE_CELLS_LOW: read_value = word_t'(stats_regs_free_low);
-      default: read_value = '0;
+      default: read_value = time_access_data | pon_access_data | window_access_data;
     endcase
   end
 
   // Merge strobed bytes into the current value
   assign write_value = (read_value & ~byte_mask) | (request_wdata_q & byte_mask);
-  assign write_bits = request_wdata_q & byte_mask;
-
-  assign execute = decode_valid_q;
-  assign counter_read = execute && (decode_q.id == REG_COUNTER) && !decode_q.error;
+  assign write_bits  = request_wdata_q & byte_mask;
 
   // Refuse values that the units cannot take
   always_comb begin
     value_error = 1'b0;
     if (request_write_q) begin
       case (decode_q.id)
-        REG_TOD_LOAD_NS, REG_CONV_TOD_NS: value_error = (write_value >= NS_PER_SECOND);
-        REG_TOD_STEP_NS:
-        value_error = ($signed(write_value) > $signed(STEP_NS_LIMIT)) ||
-            ($signed(write_value) < -$signed(STEP_NS_LIMIT));
-        REG_TIME_INCR_NS:
-        value_error = (write_value[INCR_NS_W-1:0] == '0) && (incr_frac_shadow_q == '0);
-        REG_TIME_COMMAND:
-        value_error = (write_bits[TIME_COMMAND_LOAD_BIT] && write_bits[TIME_COMMAND_STEP_BIT]) ||
-                      (write_bits[TIME_COMMAND_CONVERT_BIT] && (conv_pending_q || conv_flight_q));
         REG_FLOW_PORTS:
         value_error = (32'(write_value[FLOW_PORT_FIELD_W-1:0]) >= NUM_PORTS) ||
                       (32'(write_value[FLOW_PORTS_EGRESS_LSB+:FLOW_PORT_FIELD_W]) >= NUM_PORTS);
@@ -300,9 +295,29 @@ module hfg_regs
     end
   end
 
-  assign access_error = decode_q.error || value_error;
-  assign write_enable = execute && request_write_q && !access_error;
-  assign respond = (execute && !counter_read) || (counter_wait_q && stats_regs_read_valid);
+  assign access_error = decode_q.error || value_error || time_access_error || pon_access_error ||
+      window_access_error;
+
+  // Execute an access in its first cycle. A commit whose unit cannot take it yet holds the
+  // execute stage, and with it PREADY, until it can. No value of a command register is refused,
+  // so a command skips the value checks and their read multiplexer.
+  assign execute_active = decode_valid_q || hold_q;
+  assign command_active = execute_active && request_write_q && !decode_q.error;
+  assign flow_hold = command_active && decode_q.id == REG_FLOW_COMMIT && write_bits[0] &&
+      (flow_gap_q != '0);
+  assign hold = flow_hold || pon_access_hold || window_access_hold;
+  assign execute_done = execute_active && !hold;
+  assign write_enable = decode_valid_q && request_write_q && !access_error;
+  assign counter_read = execute_done && (decode_q.id == REG_COUNTER) && !decode_q.error;
+  assign respond = (execute_done && !counter_read) || (counter_wait_q && stats_regs_read_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold;
+    end
+  end
 
   // Respond a cycle after the execute stage, or when the counter arrives
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,7 +340,7 @@ module hfg_regs
       slverr_q <= 1'b0;
       if (counter_wait_q && stats_regs_read_valid) begin
         rdata_q <= stats_regs_read_data;
-      end else if (execute && !counter_read) begin
+      end else if (execute_done && !counter_read) begin
         rdata_q <= (request_write_q || access_error || access_of(
             decode_q.id
         ) == ACCESS_WO) ? '0 : read_value;
@@ -339,8 +354,8 @@ module hfg_regs
     if (!rst_n) begin
       scratch_q           <= '0;
       error_enable_q      <= '0;
-      ct_latency_q        <= CT_LATENCY_MIN;
-      sf_latency_q        <= '0;
+      ct_latency_q        <= DEFAULT_CT_LATENCY;
+      sf_latency_q        <= DEFAULT_SF_LATENCY;
       min_latency_q       <= DEFAULT_MIN_LATENCY;
       ptp_margin_q        <= DEFAULT_PTP_MARGIN;
       guard_band_q        <= '0;
@@ -370,14 +385,15 @@ module hfg_regs
 
   // Sticky errors: a new event wins over a clear in the same cycle
   always_comb begin
-    error_set                = '0;
-    error_set.no_cell        = stats_regs_error.no_cell;
-    error_set.tap_fault      = stats_regs_error.tap_fault;
-    error_set.commit_refused = stats_regs_error.commit_refused;
-    error_set.late_launch    = stats_regs_error.late_launch;
-    error_set.apb_error      = execute && access_error;
-    error_set.convert_range  = time_regs_convert_valid && time_regs_convert_error;
-    error_clear              = '0;
+    error_set                    = '0;
+    error_set.no_cell            = stats_regs_error.no_cell;
+    error_set.tap_fault          = stats_regs_error.tap_fault;
+    error_set.commit_refused     = stats_regs_error.commit_refused;
+    error_set.late_launch        = stats_regs_error.late_launch;
+    error_set.apb_error          = execute_done && access_error;
+    error_set.convert_range      = time_access_range || window_access_range;
+    error_set.pon_commit_refused = pon_regs_commit_refused;
+    error_clear                  = '0;
     if (write_enable && decode_q.id == REG_ERROR_STATUS) begin
       error_clear = error_bits_t'(write_bits[ERROR_W-1:0]);
     end
@@ -393,81 +409,87 @@ module hfg_regs
     end
   end
 
-  // Time base registers and commands
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      incr_q             <= DEFAULT_INCR;
-      incr_frac_shadow_q <= DEFAULT_INCR.frac;
-      freq_q             <= '0;
-      tod_load_q         <= '0;
-      tod_step_q         <= '0;
-      snap_tod_q         <= '0;
-      snap_lt_q          <= '0;
-      conv_tod_q         <= '0;
-      incr_write_q       <= 1'b0;
-      freq_write_q       <= 1'b0;
-      tod_load_pulse_q   <= 1'b0;
-      tod_step_pulse_q   <= 1'b0;
-    end else begin
-      incr_write_q <= write_enable && decode_q.id == REG_TIME_INCR_NS;
-      freq_write_q <= write_enable && decode_q.id == REG_TIME_FREQ;
-      tod_load_pulse_q <= write_enable && decode_q.id == REG_TIME_COMMAND &&
-                          write_bits[TIME_COMMAND_LOAD_BIT];
-      tod_step_pulse_q <= write_enable && decode_q.id == REG_TIME_COMMAND &&
-                          write_bits[TIME_COMMAND_STEP_BIT];
-      if (write_enable) begin
-        case (decode_q.id)
-          REG_TIME_INCR_FRAC: incr_frac_shadow_q <= write_value;
-          REG_TIME_INCR_NS: incr_q <= '{ns: write_value[INCR_NS_W-1:0], frac: incr_frac_shadow_q};
-          REG_TIME_FREQ: freq_q <= write_value;
-          REG_TOD_LOAD_FRAC: tod_load_q.frac <= write_value;
-          REG_TOD_LOAD_NS: tod_load_q.ns <= write_value[TOD_NS_W-1:0];
-          REG_TOD_LOAD_SEC_LO: tod_load_q.sec[APB_DATA_W-1:0] <= write_value;
-          REG_TOD_LOAD_SEC_HI:
-          tod_load_q.sec[TOD_SEC_W-1:APB_DATA_W] <= write_value[TOD_SEC_W-APB_DATA_W-1:0];
-          REG_TOD_STEP_FRAC: tod_step_q.frac <= write_value;
-          REG_TOD_STEP_NS: tod_step_q.ns <= write_value;
-          REG_CONV_TOD_FRAC: conv_tod_q.frac <= write_value;
-          REG_CONV_TOD_NS: conv_tod_q.ns <= write_value[TOD_NS_W-1:0];
-          REG_CONV_TOD_SEC_LO: conv_tod_q.sec[APB_DATA_W-1:0] <= write_value;
-          REG_CONV_TOD_SEC_HI:
-          conv_tod_q.sec[TOD_SEC_W-1:APB_DATA_W] <= write_value[TOD_SEC_W-APB_DATA_W-1:0];
-          REG_TIME_COMMAND: begin
-            if (write_bits[TIME_COMMAND_SNAPSHOT_BIT]) begin
-              snap_tod_q <= time_tod;
-              snap_lt_q  <= time_lt;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
+  // Time base registers
+  hfg_regs_time u_time (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .access_id                (decode_q.id),
+      .access_transfer_write    (request_write_q),
+      .access_write             (write_enable),
+      .access_value             (write_value),
+      .access_bits              (write_bits),
+      .time_access_data         (time_access_data),
+      .time_access_error        (time_access_error),
+      .time_access_range        (time_access_range),
+      .time_window_busy         (time_window_busy),
+      .window_time_convert_valid(window_time_convert_valid),
+      .window_time_convert_tod  (window_time_convert_tod),
+      .regs_time_incr           (regs_time_incr),
+      .regs_time_incr_write     (regs_time_incr_write),
+      .regs_time_freq           (regs_time_freq),
+      .regs_time_freq_write     (regs_time_freq_write),
+      .regs_time_tod_load       (regs_time_tod_load),
+      .regs_time_tod_load_value (regs_time_tod_load_value),
+      .regs_time_tod_step       (regs_time_tod_step),
+      .regs_time_tod_step_value (regs_time_tod_step_value),
+      .regs_time_convert_valid  (regs_time_convert_valid),
+      .regs_time_convert_tod    (regs_time_convert_tod),
+      .time_regs_convert_ready  (time_regs_convert_ready),
+      .time_regs_convert_valid  (time_regs_convert_valid),
+      .time_regs_convert_lt     (time_regs_convert_lt),
+      .time_regs_convert_error  (time_regs_convert_error),
+      .time_regs_incr           (time_regs_incr),
+      .time_regs_busy           (time_regs_busy),
+      .time_lt                  (time_lt),
+      .time_tod                 (time_tod)
+  );
 
-  // Conversion requests from software
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      conv_pending_q <= 1'b0;
-      conv_flight_q  <= 1'b0;
-      conv_done_q    <= 1'b0;
-      conv_error_q   <= 1'b0;
-      conv_lt_q      <= '0;
-    end else begin
-      if (write_enable && decode_q.id == REG_TIME_COMMAND && write_bits[TIME_COMMAND_CONVERT_BIT]) begin
-        conv_pending_q <= 1'b1;
-        conv_done_q    <= 1'b0;
-        conv_error_q   <= 1'b0;
-      end else if (conv_pending_q && time_regs_convert_ready) begin
-        conv_pending_q <= 1'b0;
-        conv_flight_q  <= 1'b1;
-      end else if (conv_flight_q && time_regs_convert_valid) begin
-        conv_flight_q <= 1'b0;
-        conv_done_q   <= 1'b1;
-        conv_error_q  <= time_regs_convert_error;
-        conv_lt_q     <= time_regs_convert_lt;
-      end
-    end
-  end
+  // PON pattern registers
+  hfg_regs_pon u_pon (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .access_id             (decode_q.id),
+      .access_transfer_write (request_write_q),
+      .access_write          (write_enable),
+      .access_command        (command_active && write_bits[0]),
+      .access_value          (write_value),
+      .pon_access_data       (pon_access_data),
+      .pon_access_error      (pon_access_error),
+      .pon_access_hold       (pon_access_hold),
+      .regs_pon_pattern_write(regs_pon_pattern_write),
+      .regs_pon_pattern_index(regs_pon_pattern_index),
+      .regs_pon_pattern      (regs_pon_pattern),
+      .regs_pon_lead         (regs_pon_lead),
+      .pon_regs_pattern_ready(pon_regs_pattern_ready),
+      .pon_regs_active       (pon_regs_active)
+  );
+
+  // Window table registers
+  hfg_regs_window u_window (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .access_id                     (decode_q.id),
+      .access_transfer_write         (request_write_q),
+      .access_write                  (write_enable),
+      .access_command                (command_active && write_bits[0]),
+      .access_value                  (write_value),
+      .window_access_data            (window_access_data),
+      .window_access_error           (window_access_error),
+      .window_access_hold            (window_access_hold),
+      .window_access_range           (window_access_range),
+      .time_window_busy              (time_window_busy),
+      .window_time_convert_valid     (window_time_convert_valid),
+      .window_time_convert_tod       (window_time_convert_tod),
+      .time_regs_convert_ready       (time_regs_convert_ready),
+      .time_regs_convert_valid       (time_regs_convert_valid),
+      .time_regs_convert_lt          (time_regs_convert_lt),
+      .time_regs_convert_error       (time_regs_convert_error),
+      .regs_booker_window_write      (regs_booker_window_write),
+      .regs_booker_window_write_data (regs_booker_window_write_data),
+      .regs_booker_window_commit     (regs_booker_window_commit),
+      .regs_booker_window_commit_data(regs_booker_window_commit_data),
+      .booker_regs_window_pending    (booker_regs_window_pending)
+  );
 
   // Port registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -481,36 +503,45 @@ module hfg_regs
       byte_time_write_q  <= '0;
     end else begin
       byte_time_write_q <= '0;
-      if (write_enable) begin
-        case (decode_q.id)
-          REG_PORT_CTRL: begin
-            port_enable_q[decode_q.port]   <= write_value[PORT_CTRL_ENABLE_BIT];
-            port_overhead_q[decode_q.port] <= write_value[PORT_CTRL_OVERHEAD_LSB+:OVERHEAD_W];
-          end
-          REG_PORT_BYTE_TIME_LO: byte_time_shadow_q[decode_q.port] <= write_value;
-          REG_PORT_BYTE_TIME_HI: begin
-            port_byte_time_q[decode_q.port] <= {
-              write_value[BYTE_TIME_W-APB_DATA_W-1:0], byte_time_shadow_q[decode_q.port]
-            };
-            byte_time_write_q[decode_q.port] <= 1'b1;
-          end
-          REG_PORT_INGRESS_LATENCY: ingress_latency_q[decode_q.port] <= write_value;
-          REG_PORT_EGRESS_LATENCY: egress_latency_q[decode_q.port] <= write_value;
-          default: ;
-        endcase
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (write_enable && port_selected[port]) begin
+          case (decode_q.id)
+            REG_PORT_CTRL: begin
+              port_enable_q[port]   <= write_value[PORT_CTRL_ENABLE_BIT];
+              port_overhead_q[port] <= write_value[PORT_CTRL_OVERHEAD_LSB+:OVERHEAD_W];
+            end
+            REG_PORT_BYTE_TIME_LO: byte_time_shadow_q[port] <= write_value;
+            REG_PORT_BYTE_TIME_HI: begin
+              port_byte_time_q[port] <= {
+                write_value[BYTE_TIME_W-APB_DATA_W-1:0], byte_time_shadow_q[port]
+              };
+              byte_time_write_q[port] <= 1'b1;
+            end
+            REG_PORT_INGRESS_LATENCY: ingress_latency_q[port] <= write_value;
+            REG_PORT_EGRESS_LATENCY: egress_latency_q[port] <= write_value;
+            default: ;
+          endcase
+        end
       end
     end
   end
 
-  // Flow staging and commit
+  // Flow staging and commit, with the commits spaced for the classifier
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flow_index_q      <= '0;
       flow_entry_q      <= '0;
       flow_write_q      <= 1'b0;
+      flow_gap_q        <= '0;
       watermark_reset_q <= 1'b0;
     end else begin
-      flow_write_q <= write_enable && decode_q.id == REG_FLOW_COMMIT && write_bits[0];
+      flow_write_q <= execute_done && command_active && decode_q.id == REG_FLOW_COMMIT &&
+          write_bits[0];
+      if (execute_done && command_active && decode_q.id == REG_FLOW_COMMIT && write_bits[0]) begin
+        flow_gap_q <= FLOW_GAP_W'(FLOW_COMMIT_SPACING - 1);
+      end else if (flow_gap_q != '0) begin
+        flow_gap_q <= flow_gap_q - 1'b1;
+      end
       watermark_reset_q <= write_enable && decode_q.id == REG_STATS_COMMAND && write_bits[0];
       if (write_enable) begin
         case (decode_q.id)
@@ -567,16 +598,6 @@ module hfg_regs
   assign regs_class_flow_entry      = flow_entry_q;
   assign regs_time_byte_time        = port_byte_time_q;
   assign regs_time_byte_time_write  = byte_time_write_q;
-  assign regs_time_incr             = incr_q;
-  assign regs_time_incr_write       = incr_write_q;
-  assign regs_time_freq             = freq_q;
-  assign regs_time_freq_write       = freq_write_q;
-  assign regs_time_tod_load         = tod_load_pulse_q;
-  assign regs_time_tod_load_value   = tod_load_q;
-  assign regs_time_tod_step         = tod_step_pulse_q;
-  assign regs_time_tod_step_value   = tod_step_q;
-  assign regs_time_convert_valid    = conv_pending_q;
-  assign regs_time_convert_tod      = conv_tod_q;
   assign regs_stats_read_valid      = stats_read_valid_q;
   assign regs_stats_read            = stats_read_q;
   assign regs_stats_watermark_reset = watermark_reset_q;

@@ -1,6 +1,7 @@
 // Register map
 package hfg_regs_pkg;
 
+  import hfg_build_pkg::*;
   import hfg_pkg::*;
   import hfg_time_pkg::*;
 
@@ -81,16 +82,44 @@ package hfg_regs_pkg;
   localparam address_t ADDR_FREE_CELLS = 16'h0800;
   localparam address_t ADDR_FREE_CELLS_LOW = 16'h0804;
   localparam address_t ADDR_STATS_COMMAND = 16'h0808;
+  localparam address_t ADDR_PON_LATE_LO = 16'h0810;
+  localparam address_t ADDR_PON_LATE_HI = 16'h0814;
+  localparam address_t ADDR_PON_SKIP_LO = 16'h0818;
+  localparam address_t ADDR_PON_SKIP_HI = 16'h081C;
 
   // Per-port counters: port in bits 11:8, counter in bits 7:3, word in bit 2
   localparam address_t ADDR_COUNTER_BASE = 16'h1000;
   localparam int unsigned COUNTER_SPACE_W = 12;
 
-  // Ranges kept for the window tables and the PON patterns
-  localparam address_t ADDR_WINDOW_BASE = 16'h4000;
-  localparam address_t ADDR_WINDOW_LAST = 16'h7FFF;
-  localparam address_t ADDR_PATTERN_BASE = 16'h8000;
-  localparam address_t ADDR_PATTERN_LAST = 16'h8FFF;
+  // PON pattern staging
+  localparam address_t ADDR_PON_LEAD = 16'h8000;
+  localparam address_t ADDR_PON_STATUS = 16'h8004;
+  localparam address_t ADDR_PON_INDEX = 16'h8008;
+  localparam address_t ADDR_PON_CTRL = 16'h800C;
+  localparam address_t ADDR_PON_PERIOD_FRAC = 16'h8010;
+  localparam address_t ADDR_PON_PERIOD_NS = 16'h8014;
+  localparam address_t ADDR_PON_OFFSET = 16'h8018;
+  localparam address_t ADDR_PON_BYTES = 16'h801C;
+  localparam address_t ADDR_PON_BASE_FRAC = 16'h8020;
+  localparam address_t ADDR_PON_BASE_NS = 16'h8024;
+  localparam address_t ADDR_PON_BASE_SEC_LO = 16'h8028;
+  localparam address_t ADDR_PON_BASE_SEC_HI = 16'h802C;
+  localparam address_t ADDR_PON_COMMIT = 16'h8030;
+
+  // Window table staging
+  localparam address_t ADDR_WINDOW_PORT = 16'h4000;
+  localparam address_t ADDR_WINDOW_INDEX = 16'h4004;
+  localparam address_t ADDR_WINDOW_START = 16'h4008;
+  localparam address_t ADDR_WINDOW_STOP = 16'h400C;
+  localparam address_t ADDR_WINDOW_WRITE = 16'h4010;
+  localparam address_t ADDR_WINDOW_STATUS = 16'h4014;
+  localparam address_t ADDR_WINDOW_CYCLE_TIME = 16'h4020;
+  localparam address_t ADDR_WINDOW_COUNT = 16'h4024;
+  localparam address_t ADDR_WINDOW_BASE_FRAC = 16'h4028;
+  localparam address_t ADDR_WINDOW_BASE_NS = 16'h402C;
+  localparam address_t ADDR_WINDOW_BASE_SEC_LO = 16'h4030;
+  localparam address_t ADDR_WINDOW_BASE_SEC_HI = 16'h4034;
+  localparam address_t ADDR_WINDOW_COMMIT = 16'h4038;
 
   // Field positions
   localparam int unsigned PORT_CTRL_ENABLE_BIT = 0;
@@ -110,18 +139,27 @@ package hfg_regs_pkg;
   localparam int unsigned TIME_STATUS_CONVERT_BUSY_BIT = 1;
   localparam int unsigned TIME_STATUS_CONVERT_DONE_BIT = 2;
   localparam int unsigned TIME_STATUS_CONVERT_ERROR_BIT = 3;
+  localparam int unsigned PON_CTRL_ALLOC_ID_LSB = 16;
+  localparam int unsigned PON_STATUS_BUSY_BIT = 0;
+  localparam int unsigned PON_STATUS_ACTIVE_LSB = 16;
 
-  // Whole clock periods of the default increment, rounded down to 2^-16 ns
-  function automatic latency_t periods_to_latency(int unsigned periods);
-    return latency_t'((64'(DEFAULT_INCR) * 64'(periods)) >> (FRAC_W - LATENCY_FRAC_W));
-  endfunction
+  // The classifier writes two result copies per flow entry and has no ready, so flow commits are
+  // spaced by this many cycles
+  localparam int unsigned FLOW_COMMIT_SPACING = 8;
+  localparam int unsigned FLOW_GAP_W = $clog2(FLOW_COMMIT_SPACING);
+
+  // Cut-through latency: 23 increments at -200 ppm, and 22 at +200 ppm as the least that a
+  // decision in cycle 19 can still grant
+  localparam latency_t DEFAULT_CT_LATENCY = latency_t'(32'h0036_1B58);
+  localparam latency_t CT_LATENCY_MIN = latency_t'(32'h0033_C66B);
 
   // Reset values
   localparam logic [OVERHEAD_W-1:0] DEFAULT_OVERHEAD = OVERHEAD_W'(20);
-  localparam latency_t CT_LATENCY_MIN = periods_to_latency(23);
-  localparam latency_t DEFAULT_MIN_LATENCY = periods_to_latency(32);
-  localparam latency_t DEFAULT_PTP_MARGIN = latency_t'(32'h0001_0000);
-  localparam cell_count_t DEFAULT_PROTECTED_RESERVE = cell_count_t'(64);
+  localparam latency_t DEFAULT_SF_LATENCY = latency_t'(32'h00C0_0000);
+  localparam latency_t DEFAULT_MIN_LATENCY = latency_t'(32'h0060_0000);
+  localparam latency_t DEFAULT_PTP_MARGIN = latency_t'(32'h0002_0000);
+  localparam int unsigned PROTECTED_RESERVE_CELLS = (NUM_CELLS / 4 < 64) ? NUM_CELLS / 4 : 64;
+  localparam cell_count_t DEFAULT_PROTECTED_RESERVE = cell_count_t'(PROTECTED_RESERVE_CELLS);
 
   // Counters of each port
   typedef enum logic [4:0] {
@@ -148,10 +186,14 @@ package hfg_regs_pkg;
     COUNTER_TX_BYTES         = 5'd20,
     COUNTER_STOMP            = 5'd21,
     COUNTER_LATE_LAUNCH      = 5'd22,
-    COUNTER_LATE_DROP        = 5'd23
+    COUNTER_LATE_DROP        = 5'd23,
+    COUNTER_PON_LATE         = 5'd24,
+    COUNTER_PON_SKIP         = 5'd25
   } counter_e;
 
+  // Counters of each port, then the global PON counters
   localparam int unsigned NUM_COUNTERS = 24;
+  localparam int unsigned NUM_GLOBAL_COUNTERS = 2;
   localparam int unsigned COUNTER_INDEX_W = 5;
 
   // Counter widths and the split of their pipelined add
@@ -179,8 +221,9 @@ package hfg_regs_pkg;
     logic late_launch;
   } stats_error_t;
 
-  // Sticky error bits, bit 0 first
+  // Sticky error bits, bit 0 last
   typedef struct packed {
+    logic pon_commit_refused;
     logic convert_range;
     logic apb_error;
     logic no_cell;
@@ -252,7 +295,33 @@ package hfg_regs_pkg;
     REG_FREE_CELLS,
     REG_FREE_CELLS_LOW,
     REG_STATS_COMMAND,
-    REG_COUNTER
+    REG_COUNTER,
+    REG_PON_LEAD,
+    REG_PON_STATUS,
+    REG_PON_INDEX,
+    REG_PON_CTRL,
+    REG_PON_PERIOD_FRAC,
+    REG_PON_PERIOD_NS,
+    REG_PON_OFFSET,
+    REG_PON_BYTES,
+    REG_PON_BASE_FRAC,
+    REG_PON_BASE_NS,
+    REG_PON_BASE_SEC_LO,
+    REG_PON_BASE_SEC_HI,
+    REG_PON_COMMIT,
+    REG_WINDOW_PORT,
+    REG_WINDOW_INDEX,
+    REG_WINDOW_START,
+    REG_WINDOW_STOP,
+    REG_WINDOW_WRITE,
+    REG_WINDOW_STATUS,
+    REG_WINDOW_CYCLE_TIME,
+    REG_WINDOW_COUNT,
+    REG_WINDOW_BASE_FRAC,
+    REG_WINDOW_BASE_NS,
+    REG_WINDOW_BASE_SEC_LO,
+    REG_WINDOW_BASE_SEC_HI,
+    REG_WINDOW_COMMIT
   } reg_e;
 
   typedef enum logic [1:0] {
@@ -274,12 +343,15 @@ package hfg_regs_pkg;
   function automatic access_e access_of(reg_e id);
     case (id)
       REG_ERROR_STATUS: return ACCESS_W1C;
-      REG_TIME_COMMAND, REG_FLOW_COMMIT, REG_STATS_COMMAND: return ACCESS_WO;
+      REG_TIME_COMMAND, REG_FLOW_COMMIT, REG_STATS_COMMAND, REG_PON_COMMIT, REG_WINDOW_WRITE,
+          REG_WINDOW_COMMIT:
+      return ACCESS_WO;
       REG_ID, REG_VERSION, REG_BUILD, REG_BUILD_CELLS, REG_TIME_STATUS, REG_TIME_INCR_EFF_LO,
       REG_TIME_INCR_EFF_HI, REG_SNAP_TOD_FRAC, REG_SNAP_TOD_NS, REG_SNAP_TOD_SEC_LO,
       REG_SNAP_TOD_SEC_HI, REG_SNAP_LT_FRAC, REG_SNAP_LT_NS_LO, REG_SNAP_LT_NS_HI,
       REG_CONV_LT_FRAC, REG_CONV_LT_NS_LO, REG_CONV_LT_NS_HI, REG_PORT_SCALED_LO,
-      REG_PORT_SCALED_HI, REG_FREE_CELLS, REG_FREE_CELLS_LOW, REG_COUNTER:
+      REG_PORT_SCALED_HI, REG_FREE_CELLS, REG_FREE_CELLS_LOW, REG_COUNTER, REG_PON_STATUS,
+          REG_WINDOW_STATUS:
       return ACCESS_RO;
       default: return ACCESS_RW;
     endcase
@@ -290,58 +362,94 @@ package hfg_regs_pkg;
     decode_t decode;
     decode = '{id: REG_NONE, port: '0, counter: '0, high: 1'b0, error: 1'b0};
     case (address)
-      ADDR_ID: decode.id = REG_ID;
-      ADDR_VERSION: decode.id = REG_VERSION;
-      ADDR_BUILD: decode.id = REG_BUILD;
-      ADDR_BUILD_CELLS: decode.id = REG_BUILD_CELLS;
-      ADDR_SCRATCH: decode.id = REG_SCRATCH;
-      ADDR_ERROR_STATUS: decode.id = REG_ERROR_STATUS;
-      ADDR_ERROR_ENABLE: decode.id = REG_ERROR_ENABLE;
-      ADDR_CT_LATENCY: decode.id = REG_CT_LATENCY;
-      ADDR_SF_LATENCY: decode.id = REG_SF_LATENCY;
-      ADDR_MIN_LATENCY: decode.id = REG_MIN_LATENCY;
-      ADDR_PTP_MARGIN: decode.id = REG_PTP_MARGIN;
-      ADDR_GUARD_BAND: decode.id = REG_GUARD_BAND;
-      ADDR_PROTECTED_RESERVE: decode.id = REG_PROTECTED_RESERVE;
-      ADDR_CLASS_TABLE: decode.id = REG_CLASS_TABLE;
-      ADDR_TIME_INCR_FRAC: decode.id = REG_TIME_INCR_FRAC;
-      ADDR_TIME_INCR_NS: decode.id = REG_TIME_INCR_NS;
-      ADDR_TIME_FREQ: decode.id = REG_TIME_FREQ;
-      ADDR_TIME_STATUS: decode.id = REG_TIME_STATUS;
-      ADDR_TIME_INCR_EFF_LO: decode.id = REG_TIME_INCR_EFF_LO;
-      ADDR_TIME_INCR_EFF_HI: decode.id = REG_TIME_INCR_EFF_HI;
-      ADDR_TIME_COMMAND: decode.id = REG_TIME_COMMAND;
-      ADDR_TOD_LOAD_FRAC: decode.id = REG_TOD_LOAD_FRAC;
-      ADDR_TOD_LOAD_NS: decode.id = REG_TOD_LOAD_NS;
-      ADDR_TOD_LOAD_SEC_LO: decode.id = REG_TOD_LOAD_SEC_LO;
-      ADDR_TOD_LOAD_SEC_HI: decode.id = REG_TOD_LOAD_SEC_HI;
-      ADDR_TOD_STEP_FRAC: decode.id = REG_TOD_STEP_FRAC;
-      ADDR_TOD_STEP_NS: decode.id = REG_TOD_STEP_NS;
-      ADDR_SNAP_TOD_FRAC: decode.id = REG_SNAP_TOD_FRAC;
-      ADDR_SNAP_TOD_NS: decode.id = REG_SNAP_TOD_NS;
-      ADDR_SNAP_TOD_SEC_LO: decode.id = REG_SNAP_TOD_SEC_LO;
-      ADDR_SNAP_TOD_SEC_HI: decode.id = REG_SNAP_TOD_SEC_HI;
-      ADDR_SNAP_LT_FRAC: decode.id = REG_SNAP_LT_FRAC;
-      ADDR_SNAP_LT_NS_LO: decode.id = REG_SNAP_LT_NS_LO;
-      ADDR_SNAP_LT_NS_HI: decode.id = REG_SNAP_LT_NS_HI;
-      ADDR_CONV_TOD_FRAC: decode.id = REG_CONV_TOD_FRAC;
-      ADDR_CONV_TOD_NS: decode.id = REG_CONV_TOD_NS;
-      ADDR_CONV_TOD_SEC_LO: decode.id = REG_CONV_TOD_SEC_LO;
-      ADDR_CONV_TOD_SEC_HI: decode.id = REG_CONV_TOD_SEC_HI;
-      ADDR_CONV_LT_FRAC: decode.id = REG_CONV_LT_FRAC;
-      ADDR_CONV_LT_NS_LO: decode.id = REG_CONV_LT_NS_LO;
-      ADDR_CONV_LT_NS_HI: decode.id = REG_CONV_LT_NS_HI;
-      ADDR_FLOW_INDEX: decode.id = REG_FLOW_INDEX;
-      ADDR_FLOW_DA_LO: decode.id = REG_FLOW_DA_LO;
-      ADDR_FLOW_DA_HI: decode.id = REG_FLOW_DA_HI;
-      ADDR_FLOW_MATCH: decode.id = REG_FLOW_MATCH;
-      ADDR_FLOW_PORTS: decode.id = REG_FLOW_PORTS;
-      ADDR_FLOW_ACTION: decode.id = REG_FLOW_ACTION;
-      ADDR_FLOW_COMMIT: decode.id = REG_FLOW_COMMIT;
-      ADDR_FREE_CELLS: decode.id = REG_FREE_CELLS;
-      ADDR_FREE_CELLS_LOW: decode.id = REG_FREE_CELLS_LOW;
-      ADDR_STATS_COMMAND: decode.id = REG_STATS_COMMAND;
-      default: decode.id = REG_NONE;
+      ADDR_ID:                 decode.id = REG_ID;
+      ADDR_VERSION:            decode.id = REG_VERSION;
+      ADDR_BUILD:              decode.id = REG_BUILD;
+      ADDR_BUILD_CELLS:        decode.id = REG_BUILD_CELLS;
+      ADDR_SCRATCH:            decode.id = REG_SCRATCH;
+      ADDR_ERROR_STATUS:       decode.id = REG_ERROR_STATUS;
+      ADDR_ERROR_ENABLE:       decode.id = REG_ERROR_ENABLE;
+      ADDR_CT_LATENCY:         decode.id = REG_CT_LATENCY;
+      ADDR_SF_LATENCY:         decode.id = REG_SF_LATENCY;
+      ADDR_MIN_LATENCY:        decode.id = REG_MIN_LATENCY;
+      ADDR_PTP_MARGIN:         decode.id = REG_PTP_MARGIN;
+      ADDR_GUARD_BAND:         decode.id = REG_GUARD_BAND;
+      ADDR_PROTECTED_RESERVE:  decode.id = REG_PROTECTED_RESERVE;
+      ADDR_CLASS_TABLE:        decode.id = REG_CLASS_TABLE;
+      ADDR_TIME_INCR_FRAC:     decode.id = REG_TIME_INCR_FRAC;
+      ADDR_TIME_INCR_NS:       decode.id = REG_TIME_INCR_NS;
+      ADDR_TIME_FREQ:          decode.id = REG_TIME_FREQ;
+      ADDR_TIME_STATUS:        decode.id = REG_TIME_STATUS;
+      ADDR_TIME_INCR_EFF_LO:   decode.id = REG_TIME_INCR_EFF_LO;
+      ADDR_TIME_INCR_EFF_HI:   decode.id = REG_TIME_INCR_EFF_HI;
+      ADDR_TIME_COMMAND:       decode.id = REG_TIME_COMMAND;
+      ADDR_TOD_LOAD_FRAC:      decode.id = REG_TOD_LOAD_FRAC;
+      ADDR_TOD_LOAD_NS:        decode.id = REG_TOD_LOAD_NS;
+      ADDR_TOD_LOAD_SEC_LO:    decode.id = REG_TOD_LOAD_SEC_LO;
+      ADDR_TOD_LOAD_SEC_HI:    decode.id = REG_TOD_LOAD_SEC_HI;
+      ADDR_TOD_STEP_FRAC:      decode.id = REG_TOD_STEP_FRAC;
+      ADDR_TOD_STEP_NS:        decode.id = REG_TOD_STEP_NS;
+      ADDR_SNAP_TOD_FRAC:      decode.id = REG_SNAP_TOD_FRAC;
+      ADDR_SNAP_TOD_NS:        decode.id = REG_SNAP_TOD_NS;
+      ADDR_SNAP_TOD_SEC_LO:    decode.id = REG_SNAP_TOD_SEC_LO;
+      ADDR_SNAP_TOD_SEC_HI:    decode.id = REG_SNAP_TOD_SEC_HI;
+      ADDR_SNAP_LT_FRAC:       decode.id = REG_SNAP_LT_FRAC;
+      ADDR_SNAP_LT_NS_LO:      decode.id = REG_SNAP_LT_NS_LO;
+      ADDR_SNAP_LT_NS_HI:      decode.id = REG_SNAP_LT_NS_HI;
+      ADDR_CONV_TOD_FRAC:      decode.id = REG_CONV_TOD_FRAC;
+      ADDR_CONV_TOD_NS:        decode.id = REG_CONV_TOD_NS;
+      ADDR_CONV_TOD_SEC_LO:    decode.id = REG_CONV_TOD_SEC_LO;
+      ADDR_CONV_TOD_SEC_HI:    decode.id = REG_CONV_TOD_SEC_HI;
+      ADDR_CONV_LT_FRAC:       decode.id = REG_CONV_LT_FRAC;
+      ADDR_CONV_LT_NS_LO:      decode.id = REG_CONV_LT_NS_LO;
+      ADDR_CONV_LT_NS_HI:      decode.id = REG_CONV_LT_NS_HI;
+      ADDR_FLOW_INDEX:         decode.id = REG_FLOW_INDEX;
+      ADDR_FLOW_DA_LO:         decode.id = REG_FLOW_DA_LO;
+      ADDR_FLOW_DA_HI:         decode.id = REG_FLOW_DA_HI;
+      ADDR_FLOW_MATCH:         decode.id = REG_FLOW_MATCH;
+      ADDR_FLOW_PORTS:         decode.id = REG_FLOW_PORTS;
+      ADDR_FLOW_ACTION:        decode.id = REG_FLOW_ACTION;
+      ADDR_FLOW_COMMIT:        decode.id = REG_FLOW_COMMIT;
+      ADDR_FREE_CELLS:         decode.id = REG_FREE_CELLS;
+      ADDR_FREE_CELLS_LOW:     decode.id = REG_FREE_CELLS_LOW;
+      ADDR_STATS_COMMAND:      decode.id = REG_STATS_COMMAND;
+      ADDR_PON_LEAD:           decode.id = REG_PON_LEAD;
+      ADDR_PON_STATUS:         decode.id = REG_PON_STATUS;
+      ADDR_PON_INDEX:          decode.id = REG_PON_INDEX;
+      ADDR_PON_CTRL:           decode.id = REG_PON_CTRL;
+      ADDR_PON_PERIOD_FRAC:    decode.id = REG_PON_PERIOD_FRAC;
+      ADDR_PON_PERIOD_NS:      decode.id = REG_PON_PERIOD_NS;
+      ADDR_PON_OFFSET:         decode.id = REG_PON_OFFSET;
+      ADDR_PON_BYTES:          decode.id = REG_PON_BYTES;
+      ADDR_PON_BASE_FRAC:      decode.id = REG_PON_BASE_FRAC;
+      ADDR_PON_BASE_NS:        decode.id = REG_PON_BASE_NS;
+      ADDR_PON_BASE_SEC_LO:    decode.id = REG_PON_BASE_SEC_LO;
+      ADDR_PON_BASE_SEC_HI:    decode.id = REG_PON_BASE_SEC_HI;
+      ADDR_PON_COMMIT:         decode.id = REG_PON_COMMIT;
+      ADDR_WINDOW_PORT:        decode.id = REG_WINDOW_PORT;
+      ADDR_WINDOW_INDEX:       decode.id = REG_WINDOW_INDEX;
+      ADDR_WINDOW_START:       decode.id = REG_WINDOW_START;
+      ADDR_WINDOW_STOP:        decode.id = REG_WINDOW_STOP;
+      ADDR_WINDOW_WRITE:       decode.id = REG_WINDOW_WRITE;
+      ADDR_WINDOW_STATUS:      decode.id = REG_WINDOW_STATUS;
+      ADDR_WINDOW_CYCLE_TIME:  decode.id = REG_WINDOW_CYCLE_TIME;
+      ADDR_WINDOW_COUNT:       decode.id = REG_WINDOW_COUNT;
+      ADDR_WINDOW_BASE_FRAC:   decode.id = REG_WINDOW_BASE_FRAC;
+      ADDR_WINDOW_BASE_NS:     decode.id = REG_WINDOW_BASE_NS;
+      ADDR_WINDOW_BASE_SEC_LO: decode.id = REG_WINDOW_BASE_SEC_LO;
+      ADDR_WINDOW_BASE_SEC_HI: decode.id = REG_WINDOW_BASE_SEC_HI;
+      ADDR_WINDOW_COMMIT:      decode.id = REG_WINDOW_COMMIT;
+      ADDR_PON_LATE_LO, ADDR_PON_LATE_HI: begin
+        decode.id      = REG_COUNTER;
+        decode.counter = COUNTER_PON_LATE;
+        decode.high    = (address == ADDR_PON_LATE_HI);
+      end
+      ADDR_PON_SKIP_LO, ADDR_PON_SKIP_HI: begin
+        decode.id      = REG_COUNTER;
+        decode.counter = COUNTER_PON_SKIP;
+        decode.high    = (address == ADDR_PON_SKIP_HI);
+      end
+      default:                 decode.id = REG_NONE;
     endcase
 
     // Per-port configuration blocks
@@ -369,11 +477,7 @@ package hfg_regs_pkg;
       decode.high    = address[2];
     end
 
-    // Unmapped addresses, the ranges kept for the tables and writes to read-only registers
-    if ((address >= ADDR_WINDOW_BASE && address <= ADDR_WINDOW_LAST) ||
-        (address >= ADDR_PATTERN_BASE && address <= ADDR_PATTERN_LAST)) begin
-      decode.id = REG_NONE;
-    end
+    // Unmapped addresses and writes to read-only registers
     decode.error = (decode.id == REG_NONE) || (write && access_of(decode.id) == ACCESS_RO);
     return decode;
   endfunction

@@ -12,6 +12,8 @@ module hfg_stats
     input  booker_event_t     [NUM_PORTS-1:0] booker_stats_event,
     input  launcher_event_t   [NUM_PORTS-1:0] launch_stats_event,
     input  cell_count_t                       buffer_free_cells,
+    input  logic                              pon_stats_late,
+    input  logic                              pon_stats_skip,
     input  logic                              regs_stats_read_valid,
     input  counter_read_t                     regs_stats_read,
     output logic                              stats_regs_read_valid,
@@ -26,27 +28,33 @@ module hfg_stats
 
   typedef logic [WIDE_W-1:0] wide_t;
 
-  logic         [NUM_PORTS-1:0][NUM_COUNTERS-1:0] event_valid;
-  logic         [NUM_PORTS-1:0][NUM_COUNTERS-1:0] event_valid_q;
-  frame_len_t   [NUM_PORTS-1:0]                   rx_bytes_q;
-  frame_len_t   [NUM_PORTS-1:0]                   tx_bytes_q;
-  wide_t        [NUM_PORTS-1:0][NUM_COUNTERS-1:0] count_base;
-  logic         [NUM_PORTS-1:0][NUM_COUNTERS-1:0] count_carry;
+  logic         [          NUM_PORTS-1:0][NUM_COUNTERS-1:0] event_valid;
+  logic         [          NUM_PORTS-1:0][NUM_COUNTERS-1:0] event_valid_q;
+  frame_len_t   [          NUM_PORTS-1:0]                   rx_bytes_q;
+  frame_len_t   [          NUM_PORTS-1:0]                   tx_bytes_q;
+  wide_t        [          NUM_PORTS-1:0][NUM_COUNTERS-1:0] count_base;
+  logic         [          NUM_PORTS-1:0][NUM_COUNTERS-1:0] count_carry;
+  logic         [NUM_GLOBAL_COUNTERS-1:0]                   global_valid_q;
+  wide_t        [NUM_GLOBAL_COUNTERS-1:0]                   global_base;
+  logic         [NUM_GLOBAL_COUNTERS-1:0]                   global_carry;
+  logic         [          NUM_PORTS-1:0]                   port_selected;
+  wide_t                                                    select_base;
+  logic                                                     select_carry;
 
-  logic                                           select_valid_q;
-  wide_t                                          select_base_q;
-  logic                                           select_carry_q;
-  logic                                           select_bytes_q;
-  logic                                           select_high_q;
-  wide_t                                          select_value;
-  logic                                           read_valid_q;
-  word_t                                          read_data_q;
-  word_t                                          high_latch_q;
+  logic                                                     select_valid_q;
+  wide_t                                                    select_base_q;
+  logic                                                     select_carry_q;
+  logic                                                     select_bytes_q;
+  logic                                                     select_high_q;
+  wide_t                                                    select_value;
+  logic                                                     read_valid_q;
+  word_t                                                    read_data_q;
+  word_t                                                    high_latch_q;
 
-  cell_count_t                                    free_cells_q;
-  cell_count_t                                    free_low_q;
-  stats_error_t                                   error_any;
-  stats_error_t                                   error_q;
+  cell_count_t                                              free_cells_q;
+  cell_count_t                                              free_low_q;
+  stats_error_t                                             error_any;
+  stats_error_t                                             error_q;
 
   // Map event fields to counters
   always_comb begin
@@ -66,7 +74,7 @@ module hfg_stats
       event_valid[port][COUNTER_OVERSIZE_DROP]    = mode_stats_event[port].oversize_drop;
       event_valid[port][COUNTER_RESERVE_DROP]     = mode_stats_event[port].reserve_drop;
       event_valid[port][COUNTER_DISABLED_DROP]    = mode_stats_event[port].disabled_drop;
-      event_valid[port][COUNTER_CT_BAD_TAIL_DROP] = mode_stats_event[port].ct_bad_tail_drop;
+      event_valid[port][COUNTER_CT_BAD_TAIL_DROP] = launch_stats_event[port].ct_bad_tail_drop;
       event_valid[port][COUNTER_QUEUE_FULL_DROP]  = booker_stats_event[port].queue_full_drop;
       event_valid[port][COUNTER_NO_GAP_DROP]      = booker_stats_event[port].no_gap_drop;
       event_valid[port][COUNTER_COMMIT_REFUSED]   = booker_stats_event[port].commit_refused;
@@ -81,11 +89,13 @@ module hfg_stats
   // Register the events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid_q <= '0;
-      rx_bytes_q    <= '0;
-      tx_bytes_q    <= '0;
+      event_valid_q  <= '0;
+      global_valid_q <= '0;
+      rx_bytes_q     <= '0;
+      tx_bytes_q     <= '0;
     end else begin
-      event_valid_q <= event_valid;
+      event_valid_q  <= event_valid;
+      global_valid_q <= {pon_stats_skip, pon_stats_late};
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (class_stats_event[port].rx_frame) begin
           rx_bytes_q[port] <= class_stats_event[port].rx_bytes;
@@ -132,7 +142,47 @@ module hfg_stats
     end
   end
 
+  // Global PON counters
+  for (genvar counter = 0; counter < NUM_GLOBAL_COUNTERS; counter++) begin : gen_global
+    logic [EVENT_COUNT_W-1:0] base;
+    hfg_stats_counter #(
+        .COUNT_W (EVENT_COUNT_W),
+        .SPLIT_W (EVENT_SPLIT_W),
+        .AMOUNT_W(1)
+    ) u_counter (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .event_count_valid (global_valid_q[counter]),
+        .event_count_amount(1'b1),
+        .count_base        (base),
+        .count_carry       (global_carry[counter])
+    );
+    assign global_base[counter] = WIDE_W'(base);
+  end
+
   // Select the counter and its pending carry in one cycle
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      port_selected[port] = (regs_stats_read.port == port_t'(port));
+    end
+    select_base  = '0;
+    select_carry = 1'b0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
+        if (port_selected[port] && regs_stats_read.counter == COUNTER_INDEX_W'(counter)) begin
+          select_base  = count_base[port][counter];
+          select_carry = count_carry[port][counter];
+        end
+      end
+    end
+    for (int unsigned counter = 0; counter < NUM_GLOBAL_COUNTERS; counter++) begin
+      if (regs_stats_read.counter == COUNTER_INDEX_W'(NUM_COUNTERS + counter)) begin
+        select_base  = global_base[counter];
+        select_carry = global_carry[counter];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_valid_q <= 1'b0;
@@ -143,8 +193,8 @@ module hfg_stats
     end else begin
       select_valid_q <= regs_stats_read_valid;
       if (regs_stats_read_valid) begin
-        select_base_q  <= count_base[regs_stats_read.port][regs_stats_read.counter];
-        select_carry_q <= count_carry[regs_stats_read.port][regs_stats_read.counter];
+        select_base_q  <= select_base;
+        select_carry_q <= select_carry;
         select_bytes_q <= counter_counts_bytes(regs_stats_read.counter);
         select_high_q  <= regs_stats_read.high;
       end

@@ -5,12 +5,12 @@ module hfg_time_convert
 (
     input  logic                                clk,
     input  logic                                rst_n,
-    input  logic                                regs_time_convert_valid,
-    input  tod_t                                regs_time_convert_tod,
-    output logic                                time_regs_convert_ready,
-    output logic                                time_regs_convert_valid,
-    output lt_t                                 time_regs_convert_lt,
-    output logic                                time_regs_convert_error,
+    input  logic                                arbiter_convert_valid,
+    input  tod_t                                arbiter_convert_tod,
+    output logic                                convert_arbiter_ready,
+    output logic                                convert_arbiter_valid,
+    output lt_t                                 convert_arbiter_lt,
+    output logic                                convert_arbiter_error,
     input  lt_t                                 count_convert_lt,
     input  tod_t                                count_convert_tod,
     output logic                                convert_scale_valid,
@@ -70,9 +70,9 @@ module hfg_time_convert
       case (state_q)
         // Sample ToD and LT of one cycle with the request
         CONVERT_IDLE: begin
-          if (regs_time_convert_valid) begin
+          if (arbiter_convert_valid) begin
             state_q      <= CONVERT_SECONDS;
-            target_q     <= regs_time_convert_tod;
+            target_q     <= arbiter_convert_tod;
             lt_sample_q  <= count_convert_lt;
             tod_sample_q <= count_convert_tod;
           end
@@ -123,10 +123,10 @@ module hfg_time_convert
     end
   end
 
-  assign time_regs_convert_ready = (state_q == CONVERT_IDLE);
-  assign time_regs_convert_valid = (state_q == CONVERT_DONE);
-  assign time_regs_convert_lt = range_error_q ? '0 : '{ns: result_ns_q, frac: result_frac_q};
-  assign time_regs_convert_error = range_error_q;
+  assign convert_arbiter_ready = (state_q == CONVERT_IDLE);
+  assign convert_arbiter_valid = (state_q == CONVERT_DONE);
+  assign convert_arbiter_lt = range_error_q ? '0 : '{ns: result_ns_q, frac: result_frac_q};
+  assign convert_arbiter_error = range_error_q;
 
   // Request one product from the shared multiplier
   assign convert_scale_valid = (state_q == CONVERT_NANOSECONDS) && seconds_in_range;

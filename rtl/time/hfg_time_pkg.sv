@@ -10,6 +10,10 @@ package hfg_time_pkg;
 
   // Counter split: low part holds the increment, high part takes one carry
   localparam int unsigned LOW_W = FINE_INCR_W;
+
+  // The low part adds in two segments, the upper one a cycle after the lower one
+  localparam int unsigned SEGMENT_LOW_W = LOW_W / 2;
+  localparam int unsigned SEGMENT_HIGH_W = LOW_W - SEGMENT_LOW_W;
   localparam int unsigned LT_HIGH_W = LT_NS_W - INCR_NS_W;
   localparam int unsigned FINE_LT_W = LT_NS_W + FINE_FRAC_W;
   localparam int unsigned TOD_NS_HIGH_W = TOD_NS_W - INCR_NS_W;
@@ -24,12 +28,17 @@ package hfg_time_pkg;
   localparam int unsigned STEP_NS_W = 32;
   localparam int unsigned STEP_NS_LIMIT = NS_PER_SECOND - (1 << INCR_NS_W) - 1;
 
-  // Shared multiplier
+  // Shared multiplier: radix-16 digits of the multiplier summed in carry-save form, then the
+  // product resolved in chunks with a registered carry
   localparam int unsigned SCALE_A_W = BYTE_TIME_W;
   localparam int unsigned SCALE_DIGIT_W = 4;
   localparam int unsigned SCALE_STEPS = FREQ_W / SCALE_DIGIT_W;
-  localparam int unsigned SCALE_ACC_W = SCALE_A_W + 6;
   localparam int unsigned SCALE_STEP_W = $clog2(SCALE_STEPS + 1);
+  localparam int unsigned SCALE_BASE_SHIFT = BYTE_TIME_FRAC_W;
+  localparam int unsigned SCALE_CHUNK_W = 28;
+  localparam int unsigned SCALE_CHUNKS = 3;
+  localparam int unsigned SCALE_PRODUCT_W = SCALE_CHUNK_W * SCALE_CHUNKS;
+  localparam int unsigned SCALE_MULTIPLICAND_W = SCALE_A_W + FREQ_W - SCALE_DIGIT_W;
 
   // Conversion range in whole seconds
   localparam int unsigned CONVERT_SECONDS_W = 32;
@@ -44,7 +53,7 @@ package hfg_time_pkg;
   } tod_step_t;
 
   // Reset values shared by the registers and the time base
-  localparam incr_t DEFAULT_INCR = '{ns: INCR_NS_W'(2), frac: 32'h5A5A_5A58};
+  localparam incr_t DEFAULT_INCR = '{ns: INCR_NS_W'(2), frac: 32'h5A5A_5A5A};
   localparam fine_incr_t DEFAULT_FINE_INCR = {DEFAULT_INCR, HIDDEN_W'(0)};
   localparam byte_time_t DEFAULT_BYTE_TIME = 40'h51_EB85_1EB9;
 

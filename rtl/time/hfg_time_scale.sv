@@ -26,56 +26,83 @@ module hfg_time_scale
   localparam int unsigned JOB_BYTE_TIME = 2;
   localparam int unsigned NUM_JOBS = NUM_PORTS + JOB_BYTE_TIME;
   localparam int unsigned JOB_W = $clog2(NUM_JOBS);
+  localparam int unsigned RESOLVE_W = $clog2(SCALE_CHUNKS);
 
-  // Rounding constants added before the product is cut at 2^-32
-  localparam logic [SCALE_ACC_W-1:0] ROUND_INCR = SCALE_ACC_W'(64'h8000_0000);
-  localparam logic [SCALE_ACC_W-1:0] ROUND_BYTE_TIME = SCALE_ACC_W'((64'd1 << BYTE_TIME_W) - 1);
+  typedef logic [SCALE_PRODUCT_W-1:0] product_t;
+  typedef logic [JOB_W-1:0] job_t;
+
+  // Carry-save pair of a partial sum
+  typedef struct packed {
+    product_t sum;
+    product_t carry;
+  } pair_t;
+
+  // The increment and the byte times are the operand times (2^40 + F), so the product carries
+  // the operand shifted up as its base, and the rounding constant cuts it at the result's LSB
+  localparam product_t ROUND_INCR = product_t'(1) << (FRAC_W - 1);
+  localparam product_t ROUND_BYTE_TIME = (product_t'(1) << SCALE_BASE_SHIFT) - 1'b1;
   localparam logic [SCALE_A_W-1:0] SECOND_NS = SCALE_A_W'(NS_PER_SECOND);
 
-  // Saturation limits
-  localparam logic [SCALE_ACC_W-1:0] INCR_MAX = SCALE_ACC_W'((64'd1 << FINE_INCR_W) - 1);
-  localparam logic [SCALE_ACC_W-1:0] BYTE_TIME_MAX = SCALE_ACC_W'((64'd1 << BYTE_TIME_W) - 1);
+  // Result fields of the product
+  localparam int unsigned INCR_LSB = FRAC_W;
+  localparam int unsigned INCR_TOP = INCR_LSB + FINE_INCR_W;
+  localparam int unsigned BYTE_TIME_LSB = SCALE_BASE_SHIFT;
+  localparam int unsigned BYTE_TIME_TOP = BYTE_TIME_LSB + BYTE_TIME_W;
+
+  if (SCALE_DIGIT_W != 4) begin : gen_digit_check
+    $error("hfg_time_scale compresses exactly four copies of the multiplicand a step");
+  end
+
+  if (SCALE_PRODUCT_W <= BYTE_TIME_TOP || SCALE_PRODUCT_W <= INCR_TOP) begin : gen_width_check
+    $error("hfg_time_scale needs a product wider than its results");
+  end
 
   typedef enum logic [1:0] {
     SCALE_IDLE,
     SCALE_MULTIPLY,
+    SCALE_RESOLVE,
     SCALE_FINISH
   } scale_state_e;
 
-  typedef logic [JOB_W-1:0] job_t;
+  scale_state_e                            state_q;
+  logic         [            NUM_JOBS-1:0] pending_q;
+  logic         [            NUM_JOBS-1:0] pending_set;
+  logic         [            NUM_JOBS-1:0] pending_clear;
+  job_t                                    last_job_q;
+  job_t                                    job_q;
+  logic                                    grant_valid;
+  job_t                                    grant_job;
+  logic                                    issue;
 
-  scale_state_e                    state_q;
-  logic         [    NUM_JOBS-1:0] pending_q;
-  logic         [    NUM_JOBS-1:0] pending_set;
-  logic         [    NUM_JOBS-1:0] pending_clear;
-  job_t                            last_job_q;
-  job_t                            job_q;
-  logic                            grant_valid;
-  job_t                            grant_job;
-  logic                            issue;
+  logic         [           SCALE_A_W-1:0] operand_a;
+  logic         [              FREQ_W-1:0] operand_b;
+  product_t                                operand_round;
+  product_t                                operand_base;
+  logic         [SCALE_MULTIPLICAND_W-1:0] multiplicand_q;
+  logic         [              FREQ_W-1:0] multiplier_q;
+  logic         [        SCALE_STEP_W-1:0] step_q;
+  logic         [           RESOLVE_W-1:0] chunk_q;
+  product_t                                sum_q;
+  product_t                                carry_q;
+  logic                                    resolve_carry_q;
+  pair_t                                   step_pair;
+  logic         [         SCALE_CHUNK_W:0] chunk_sum;
 
-  logic         [   SCALE_A_W-1:0] operand_a;
-  logic         [      FREQ_W-1:0] operand_b;
-  logic         [ SCALE_ACC_W-1:0] operand_round;
-  logic         [   SCALE_A_W-1:0] multiplicand_q;
-  logic         [      FREQ_W-1:0] multiplier_q;
-  logic         [SCALE_STEP_W-1:0] step_q;
-  logic signed  [ SCALE_ACC_W-1:0] accumulator_q;
-  logic         [      FRAC_W-1:0] low_bits_q;
-  logic signed  [ SCALE_ACC_W-1:0] partial_q;
-  logic                            partial_valid_q;
-  logic signed  [ SCALE_ACC_W-1:0] partial;
-  logic signed  [ SCALE_ACC_W-1:0] accumulator_sum;
+  fine_incr_t                              incr_result;
+  byte_time_t                              byte_time_result;
 
-  logic signed  [ SCALE_ACC_W-1:0] incr_sum;
-  logic signed  [ SCALE_ACC_W-1:0] byte_time_sum;
-  fine_incr_t                      incr_result;
-  byte_time_t                      byte_time_result;
+  logic                                    convert_valid_q;
+  logic         [             LT_NS_W-1:0] convert_offset_q;
+  fine_incr_t                              count_incr_q;
+  byte_time_t   [           NUM_PORTS-1:0] byte_time_q;
 
-  logic                            convert_valid_q;
-  logic         [     LT_NS_W-1:0] convert_offset_q;
-  fine_incr_t                      count_incr_q;
-  byte_time_t   [   NUM_PORTS-1:0] byte_time_q;
+  // Three-to-two compression
+  function automatic pair_t compress(product_t a, product_t b, product_t c);
+    pair_t pair;
+    pair.sum   = a ^ b ^ c;
+    pair.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return pair;
+  endfunction
 
   // Collect pending jobs
   always_comb begin
@@ -87,19 +114,19 @@ module hfg_time_scale
     end
   end
 
-  // Pick the next pending job after the last one
+  // Pick the first pending job after the last one, wrapping to the lowest
   always_comb begin
-    grant_valid = 1'b0;
+    logic [NUM_JOBS-1:0] after_last;
+    logic [NUM_JOBS-1:0] candidates;
+    for (int unsigned job = 0; job < NUM_JOBS; job++) begin
+      after_last[job] = (job_t'(job) > last_job_q);
+    end
+    candidates  = (|(pending_q & after_last)) ? (pending_q & after_last) : pending_q;
+    grant_valid = |pending_q;
     grant_job   = '0;
-    for (int unsigned offset = NUM_JOBS; offset >= 1; offset--) begin
-      logic [JOB_W:0] candidate;
-      candidate = {1'b0, last_job_q} + (JOB_W + 1)'(offset);
-      if (candidate >= (JOB_W + 1)'(NUM_JOBS)) begin
-        candidate = candidate - (JOB_W + 1)'(NUM_JOBS);
-      end
-      if (pending_q[candidate[JOB_W-1:0]]) begin
-        grant_valid = 1'b1;
-        grant_job   = candidate[JOB_W-1:0];
+    for (int job = NUM_JOBS - 1; job >= 0; job--) begin
+      if (candidates[job]) begin
+        grant_job = job_t'(job);
       end
     end
   end
@@ -109,7 +136,7 @@ module hfg_time_scale
   always_comb begin
     pending_clear = '0;
     if (issue) begin
-      pending_clear[grant_job] = 1'b1;
+      pending_clear = NUM_JOBS'(1) << grant_job;
     end
   end
 
@@ -127,40 +154,53 @@ module hfg_time_scale
     operand_a     = SECOND_NS;
     operand_b     = convert_scale_seconds;
     operand_round = '0;
+    operand_base  = '0;
     if (grant_job == job_t'(JOB_INCR)) begin
       operand_a     = SCALE_A_W'(regs_time_incr);
       operand_b     = regs_time_freq;
       operand_round = ROUND_INCR;
-    end else if (grant_job >= job_t'(JOB_BYTE_TIME)) begin
-      operand_a     = regs_time_byte_time[grant_job-job_t'(JOB_BYTE_TIME)];
-      operand_b     = regs_time_freq;
-      operand_round = ROUND_BYTE_TIME;
+      operand_base  = product_t'(regs_time_incr) << SCALE_BASE_SHIFT;
     end
-  end
-
-  // Form the partial product of one signed radix-16 digit
-  always_comb begin
-    logic        [SCALE_DIGIT_W-1:0] digit;
-    logic                            top_digit;
-    logic signed [  SCALE_ACC_W-1:0] multiplicand;
-    digit        = multiplier_q[SCALE_DIGIT_W-1:0];
-    top_digit    = (step_q == SCALE_STEP_W'(SCALE_STEPS - 1));
-    multiplicand = SCALE_ACC_W'(multiplicand_q);
-    partial      = '0;
-    for (int unsigned bit_index = 0; bit_index < SCALE_DIGIT_W; bit_index++) begin
-      if (digit[bit_index]) begin
-        if (top_digit && bit_index == SCALE_DIGIT_W - 1) begin
-          partial = partial - (multiplicand <<< bit_index);
-        end else begin
-          partial = partial + (multiplicand <<< bit_index);
-        end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (grant_job == job_t'(JOB_BYTE_TIME + port)) begin
+        operand_a     = regs_time_byte_time[port];
+        operand_b     = regs_time_freq;
+        operand_round = ROUND_BYTE_TIME;
+        operand_base  = product_t'(regs_time_byte_time[port]) << SCALE_BASE_SHIFT;
       end
     end
   end
 
-  assign accumulator_sum = accumulator_q + partial_q;
+  // Add the copies of one multiplier digit to the carry-save pair. The top bit of the multiplier
+  // weighs negative, so its copy is inverted and the one that completes the negation takes the
+  // free LSB of the carry vector.
+  always_comb begin
+    logic     [SCALE_DIGIT_W-1:0] digit;
+    logic                         negate;
+    product_t [SCALE_DIGIT_W-1:0] copies;
+    pair_t                        first;
+    pair_t                        second;
+    pair_t                        third;
+    digit  = multiplier_q[SCALE_DIGIT_W-1:0];
+    negate = (step_q == SCALE_STEP_W'(SCALE_STEPS - 1)) && digit[SCALE_DIGIT_W-1];
+    for (int unsigned bit_index = 0; bit_index < SCALE_DIGIT_W; bit_index++) begin
+      copies[bit_index] = digit[bit_index] ? (product_t'(multiplicand_q) << bit_index) : '0;
+    end
+    if (negate) begin
+      copies[SCALE_DIGIT_W-1] = ~copies[SCALE_DIGIT_W-1];
+    end
+    first              = compress(sum_q, carry_q, copies[0]);
+    second             = compress(copies[1], copies[2], copies[3]);
+    third              = compress(first.sum, first.carry, second.sum);
+    step_pair          = compress(third.sum, third.carry, second.carry);
+    step_pair.carry[0] = negate;
+  end
 
-  // Run the multiply one digit a cycle
+  // Resolve the lowest chunk of the pair, which the rotation then moves to the top
+  assign chunk_sum = {1'b0, sum_q[SCALE_CHUNK_W-1:0]} + {1'b0, carry_q[SCALE_CHUNK_W-1:0]} +
+      (SCALE_CHUNK_W + 1)'(resolve_carry_q);
+
+  // Multiply one digit a cycle, then resolve one chunk a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= SCALE_IDLE;
@@ -169,36 +209,41 @@ module hfg_time_scale
       multiplicand_q  <= '0;
       multiplier_q    <= '0;
       step_q          <= '0;
-      accumulator_q   <= '0;
-      low_bits_q      <= '0;
-      partial_q       <= '0;
-      partial_valid_q <= 1'b0;
+      chunk_q         <= '0;
+      sum_q           <= '0;
+      carry_q         <= '0;
+      resolve_carry_q <= 1'b0;
     end else begin
       case (state_q)
         SCALE_IDLE: begin
           if (issue) begin
-            state_q         <= SCALE_MULTIPLY;
-            job_q           <= grant_job;
-            multiplicand_q  <= operand_a;
-            multiplier_q    <= operand_b;
-            step_q          <= '0;
-            accumulator_q   <= operand_round;
-            low_bits_q      <= '0;
-            partial_valid_q <= 1'b0;
+            state_q        <= SCALE_MULTIPLY;
+            job_q          <= grant_job;
+            multiplicand_q <= SCALE_MULTIPLICAND_W'(operand_a);
+            multiplier_q   <= operand_b;
+            step_q         <= '0;
+            sum_q          <= operand_round;
+            carry_q        <= operand_base;
           end
         end
         SCALE_MULTIPLY: begin
-          step_q          <= step_q + 1'b1;
-          partial_valid_q <= (step_q < SCALE_STEP_W'(SCALE_STEPS));
-          if (step_q < SCALE_STEP_W'(SCALE_STEPS)) begin
-            partial_q    <= partial;
-            multiplier_q <= $signed(multiplier_q) >>> SCALE_DIGIT_W;
+          multiplicand_q <= multiplicand_q << SCALE_DIGIT_W;
+          multiplier_q   <= multiplier_q >> SCALE_DIGIT_W;
+          sum_q          <= step_pair.sum;
+          carry_q        <= step_pair.carry;
+          step_q         <= step_q + 1'b1;
+          if (step_q == SCALE_STEP_W'(SCALE_STEPS - 1)) begin
+            state_q         <= SCALE_RESOLVE;
+            chunk_q         <= '0;
+            resolve_carry_q <= 1'b0;
           end
-          if (partial_valid_q) begin
-            accumulator_q <= accumulator_sum >>> SCALE_DIGIT_W;
-            low_bits_q <= {accumulator_sum[SCALE_DIGIT_W-1:0], low_bits_q[FRAC_W-1:SCALE_DIGIT_W]};
-          end
-          if (step_q == SCALE_STEP_W'(SCALE_STEPS)) begin
+        end
+        SCALE_RESOLVE: begin
+          sum_q           <= {chunk_sum[SCALE_CHUNK_W-1:0], sum_q[SCALE_PRODUCT_W-1:SCALE_CHUNK_W]};
+          carry_q         <= {SCALE_CHUNK_W'(0), carry_q[SCALE_PRODUCT_W-1:SCALE_CHUNK_W]};
+          resolve_carry_q <= chunk_sum[SCALE_CHUNK_W];
+          chunk_q         <= chunk_q + 1'b1;
+          if (chunk_q == RESOLVE_W'(SCALE_CHUNKS - 1)) begin
             state_q <= SCALE_FINISH;
           end
         end
@@ -213,20 +258,17 @@ module hfg_time_scale
     end
   end
 
-  // Add the rounded trim to the base and saturate
-  assign incr_sum = ($signed(SCALE_ACC_W'(multiplicand_q)) <<< HIDDEN_W) + accumulator_q;
-  assign byte_time_sum = $signed(SCALE_ACC_W'(multiplicand_q)) + (accumulator_q >>> HIDDEN_W);
-
+  // Cut the product and saturate
   always_comb begin
-    if (incr_sum > $signed(INCR_MAX)) begin
+    if (|sum_q[SCALE_PRODUCT_W-1:INCR_TOP]) begin
       incr_result = '1;
     end else begin
-      incr_result = incr_sum[FINE_INCR_W-1:0];
+      incr_result = sum_q[INCR_TOP-1:INCR_LSB];
     end
-    if (byte_time_sum > $signed(BYTE_TIME_MAX)) begin
+    if (|sum_q[SCALE_PRODUCT_W-1:BYTE_TIME_TOP]) begin
       byte_time_result = '1;
     end else begin
-      byte_time_result = byte_time_sum[BYTE_TIME_W-1:0];
+      byte_time_result = sum_q[BYTE_TIME_TOP-1:BYTE_TIME_LSB];
     end
   end
 
@@ -256,7 +298,7 @@ module hfg_time_scale
     end else begin
       convert_valid_q <= (state_q == SCALE_FINISH) && (job_q == job_t'(JOB_CONVERT));
       if ((state_q == SCALE_FINISH) && (job_q == job_t'(JOB_CONVERT))) begin
-        convert_offset_q <= {accumulator_q[LT_NS_W-FRAC_W-1:0], low_bits_q};
+        convert_offset_q <= sum_q[LT_NS_W-1:0];
       end
     end
   end

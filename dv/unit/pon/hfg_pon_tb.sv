@@ -14,7 +14,7 @@ module hfg_pon_tb;
   localparam int unsigned ISSUE_LATENCY_SPEC = 3;
 
   // Nominal clock period at 2^-32 ns
-  localparam longint unsigned INCREMENT = 64'h2_5A5A_5A58;
+  localparam longint unsigned INCREMENT = 64'h2_5A5A_5A5A;
 
   // Unwrapped LT and ToD: LT starts close to its 48-bit wrap, ToD runs a fixed distance ahead
   localparam longint unsigned LT_START_NS = (64'd1 << LT_NS_W) - 64'd300_000;

@@ -1,12 +1,15 @@
 // Register, time base and statistics testbench
 module hfg_regs_tb;
 
-  timeunit 1ns; timeprecision 1ps;
-
   import hfg_build_pkg::*;
   import hfg_pkg::*;
   import hfg_time_pkg::fine_incr_t;
   import hfg_time_pkg::tod_step_t;
+  import hfg_pon_pkg::pattern_index_t;
+  import hfg_pon_pkg::pon_pattern_t;
+  import hfg_pon_pkg::lead_t;
+  import hfg_booker_pkg::window_write_t;
+  import hfg_booker_pkg::window_commit_t;
 
   import "DPI-C" function longint hfg_header_value(input string name);
 
@@ -14,7 +17,8 @@ module hfg_regs_tb;
   typedef logic signed [127:0] wide_t;
 
   localparam real CLOCK_PERIOD = 2.352;
-  localparam int unsigned APB_TIMEOUT = 32;
+  localparam int unsigned APB_TIMEOUT = 1100;
+  localparam int unsigned NUM_PORT_COUNTERS = 24;
   localparam int unsigned RING_DEPTH = 64;
   localparam longint NS_SECOND = 1_000_000_000;
   localparam wide_t TWO_32 = wide_t'(1) <<< 32;
@@ -50,6 +54,24 @@ module hfg_regs_tb;
     tod_t  load;
     wide_t step;
   } jump_t;
+
+  // Values the specification gives
+  localparam word_t SPEC_CT_LATENCY_RESET = 32'h0036_1B58;
+  localparam word_t SPEC_CT_LATENCY_MIN = 32'h0033_C66B;
+  localparam word_t SPEC_SF_LATENCY_RESET = 32'h00C0_0000;
+  localparam word_t SPEC_MIN_LATENCY_RESET = 32'h0060_0000;
+  localparam word_t SPEC_PTP_MARGIN_RESET = 32'h0002_0000;
+  localparam word_t SPEC_PROTECTED_RESERVE_RESET = (NUM_CELLS / 4 < 64) ? NUM_CELLS / 4 : 64;
+  localparam int unsigned SPEC_FLOW_COMMIT_SPACING = 8;
+  localparam word_t SPEC_ERROR_MASK = 32'h7F;
+  localparam int unsigned SPEC_PATTERN_INDEX_W = (NUM_PON_PATTERNS > 1) ? $clog2(
+      NUM_PON_PATTERNS
+  ) : 1;
+  localparam word_t SPEC_WINDOW_NS_MASK = 32'h01FF_FFFF;
+  localparam int unsigned SPEC_CONVERT_LATENCY = 19;
+  localparam int unsigned SPEC_LOAD_LATENCY = 4;
+  localparam int unsigned SPEC_FREQ_UPDATE = 13 * (NUM_PORTS + 2) + 2;
+  localparam int unsigned SPEC_STEP_LATENCY = 5;
 
   // Clock, reset and APB
   logic clk = 1'b0;
@@ -106,6 +128,26 @@ module hfg_regs_tb;
   byte_time_t [NUM_PORTS-1:0] time_byte_time;
   tod_t time_tod;
   ts_t time_mac_lt;
+  logic regs_pon_pattern_write;
+  pattern_index_t regs_pon_pattern_index;
+  pon_pattern_t regs_pon_pattern;
+  lead_t regs_pon_lead;
+  logic pon_regs_pattern_ready;
+  logic pon_regs_commit_refused = 1'b0;
+  logic [NUM_PON_PATTERNS-1:0] pon_regs_active = '0;
+  logic pon_time_convert_valid = 1'b0;
+  tod_t pon_time_convert_tod = '0;
+  logic time_pon_convert_ready;
+  logic time_pon_convert_valid;
+  lt_t time_pon_convert_lt;
+  logic time_pon_convert_error;
+  logic regs_booker_window_write;
+  window_write_t regs_booker_window_write_data;
+  logic regs_booker_window_commit;
+  window_commit_t regs_booker_window_commit_data;
+  logic [NUM_PORTS-1:0] booker_regs_window_pending = '0;
+  logic pon_stats_late = 1'b0;
+  logic pon_stats_skip = 1'b0;
   logic regs_stats_read_valid;
   hfg_regs_pkg::counter_read_t regs_stats_read;
   logic stats_regs_read_valid;
@@ -126,65 +168,105 @@ module hfg_regs_tb;
   tod_t previous_tod;
   flow_t commit_index[$];
   flow_entry_t commit_entry[$];
-  longint unsigned counter_model[NUM_PORTS][24];
+  longint unsigned counter_model[NUM_PORTS][NUM_PORT_COUNTERS];
+  longint unsigned pon_late_model = 0;
+  longint unsigned pon_skip_model = 0;
+  bit inject_pon_late = 1'b0;
+  bit inject_pon_skip = 1'b0;
+  bit inject_pon_refused = 1'b0;
+  bit pon_hold_busy = 1'b0;
+  longint unsigned posedges = 0;
+  longint unsigned command_edges[$];
+  longint unsigned freq_write_edge = 0;
+  longint unsigned busy_end_edge = 0;
+  bit busy_previous = 1'b0;
+  longint unsigned setup_edge = 0;
+  longint unsigned flow_write_cycles[$];
+  longint unsigned pon_write_cycles[$];
+  pattern_index_t pon_write_index[$];
+  pon_pattern_t pon_write_pattern[$];
+  int unsigned pon_busy_after_commit = 0;
+  int unsigned pon_busy_left = 0;
+  longint unsigned regs_accept_cycles[$];
+  longint unsigned pon_accept_cycles[$];
+  int unsigned pon_answers = 0;
+  lt_t pon_answer_lt;
+  bit pon_answer_error;
+  longint unsigned window_write_cycles[$];
+  window_write_t window_writes[$];
+  longint unsigned window_commit_cycles[$];
+  window_commit_t window_commits[$];
   int traffic_mode = 0;
   int stream_port = 0;
   int stream_counter = 0;
   int stream_amount = 1;
   classifier_event_t [NUM_PORTS-1:0] inject_class = '0;
   buffer_event_t [NUM_PORTS-1:0] inject_buffer = '0;
+  mode_event_t [NUM_PORTS-1:0] inject_mode = '0;
   booker_event_t [NUM_PORTS-1:0] inject_booker = '0;
   launcher_event_t [NUM_PORTS-1:0] inject_launch = '0;
 
   always #(CLOCK_PERIOD / 2.0) clk = ~clk;
 
   hfg_regs u_regs (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .apb_psel                  (apb_psel),
-      .apb_penable               (apb_penable),
-      .apb_pwrite                (apb_pwrite),
-      .apb_paddr                 (apb_paddr),
-      .apb_pwdata                (apb_pwdata),
-      .apb_pstrb                 (apb_pstrb),
-      .apb_pprot                 (apb_pprot),
-      .apb_prdata                (apb_prdata),
-      .apb_pready                (apb_pready),
-      .apb_pslverr               (apb_pslverr),
-      .irq                       (irq),
-      .regs_config               (regs_config),
-      .regs_class_flow_write     (regs_class_flow_write),
-      .regs_class_flow_index     (regs_class_flow_index),
-      .regs_class_flow_entry     (regs_class_flow_entry),
-      .regs_time_byte_time       (regs_time_byte_time),
-      .regs_time_byte_time_write (regs_time_byte_time_write),
-      .regs_time_incr            (regs_time_incr),
-      .regs_time_incr_write      (regs_time_incr_write),
-      .regs_time_freq            (regs_time_freq),
-      .regs_time_freq_write      (regs_time_freq_write),
-      .regs_time_tod_load        (regs_time_tod_load),
-      .regs_time_tod_load_value  (regs_time_tod_load_value),
-      .regs_time_tod_step        (regs_time_tod_step),
-      .regs_time_tod_step_value  (regs_time_tod_step_value),
-      .regs_time_convert_valid   (regs_time_convert_valid),
-      .regs_time_convert_tod     (regs_time_convert_tod),
-      .time_regs_convert_ready   (time_regs_convert_ready),
-      .time_regs_convert_valid   (time_regs_convert_valid),
-      .time_regs_convert_lt      (time_regs_convert_lt),
-      .time_regs_convert_error   (time_regs_convert_error),
-      .time_regs_incr            (time_regs_incr),
-      .time_regs_busy            (time_regs_busy),
-      .time_lt                   (time_lt),
-      .time_tod                  (time_tod),
-      .time_byte_time            (time_byte_time),
-      .regs_stats_read_valid     (regs_stats_read_valid),
-      .regs_stats_read           (regs_stats_read),
-      .stats_regs_read_valid     (stats_regs_read_valid),
-      .stats_regs_read_data      (stats_regs_read_data),
-      .regs_stats_watermark_reset(regs_stats_watermark_reset),
-      .stats_regs_free_cells     (stats_regs_free_cells),
-      .stats_regs_free_low       (stats_regs_free_low),
-      .stats_regs_error          (stats_regs_error)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .apb_psel                      (apb_psel),
+      .apb_penable                   (apb_penable),
+      .apb_pwrite                    (apb_pwrite),
+      .apb_paddr                     (apb_paddr),
+      .apb_pwdata                    (apb_pwdata),
+      .apb_pstrb                     (apb_pstrb),
+      .apb_pprot                     (apb_pprot),
+      .apb_prdata                    (apb_prdata),
+      .apb_pready                    (apb_pready),
+      .apb_pslverr                   (apb_pslverr),
+      .irq                           (irq),
+      .regs_config                   (regs_config),
+      .regs_class_flow_write         (regs_class_flow_write),
+      .regs_class_flow_index         (regs_class_flow_index),
+      .regs_class_flow_entry         (regs_class_flow_entry),
+      .regs_time_byte_time           (regs_time_byte_time),
+      .regs_time_byte_time_write     (regs_time_byte_time_write),
+      .regs_time_incr                (regs_time_incr),
+      .regs_time_incr_write          (regs_time_incr_write),
+      .regs_time_freq                (regs_time_freq),
+      .regs_time_freq_write          (regs_time_freq_write),
+      .regs_time_tod_load            (regs_time_tod_load),
+      .regs_time_tod_load_value      (regs_time_tod_load_value),
+      .regs_time_tod_step            (regs_time_tod_step),
+      .regs_time_tod_step_value      (regs_time_tod_step_value),
+      .regs_time_convert_valid       (regs_time_convert_valid),
+      .regs_time_convert_tod         (regs_time_convert_tod),
+      .time_regs_convert_ready       (time_regs_convert_ready),
+      .time_regs_convert_valid       (time_regs_convert_valid),
+      .time_regs_convert_lt          (time_regs_convert_lt),
+      .time_regs_convert_error       (time_regs_convert_error),
+      .time_regs_incr                (time_regs_incr),
+      .time_regs_busy                (time_regs_busy),
+      .time_lt                       (time_lt),
+      .time_tod                      (time_tod),
+      .time_byte_time                (time_byte_time),
+      .regs_pon_pattern_write        (regs_pon_pattern_write),
+      .regs_pon_pattern_index        (regs_pon_pattern_index),
+      .regs_pon_pattern              (regs_pon_pattern),
+      .regs_pon_lead                 (regs_pon_lead),
+      .pon_regs_pattern_ready        (pon_regs_pattern_ready),
+      .pon_regs_commit_refused       (pon_regs_commit_refused),
+      .pon_regs_active               (pon_regs_active),
+      .regs_booker_window_write      (regs_booker_window_write),
+      .regs_booker_window_write_data (regs_booker_window_write_data),
+      .regs_booker_window_commit     (regs_booker_window_commit),
+      .regs_booker_window_commit_data(regs_booker_window_commit_data),
+      .booker_regs_window_pending    (booker_regs_window_pending),
+      .regs_stats_read_valid         (regs_stats_read_valid),
+      .regs_stats_read               (regs_stats_read),
+      .stats_regs_read_valid         (stats_regs_read_valid),
+      .stats_regs_read_data          (stats_regs_read_data),
+      .regs_stats_watermark_reset    (regs_stats_watermark_reset),
+      .stats_regs_free_cells         (stats_regs_free_cells),
+      .stats_regs_free_low           (stats_regs_free_low),
+      .stats_regs_error              (stats_regs_error)
   );
 
   hfg_time_base u_time (
@@ -206,6 +288,12 @@ module hfg_regs_tb;
       .time_regs_convert_valid  (time_regs_convert_valid),
       .time_regs_convert_lt     (time_regs_convert_lt),
       .time_regs_convert_error  (time_regs_convert_error),
+      .pon_time_convert_valid   (pon_time_convert_valid),
+      .pon_time_convert_tod     (pon_time_convert_tod),
+      .time_pon_convert_ready   (time_pon_convert_ready),
+      .time_pon_convert_valid   (time_pon_convert_valid),
+      .time_pon_convert_lt      (time_pon_convert_lt),
+      .time_pon_convert_error   (time_pon_convert_error),
       .time_regs_incr           (time_regs_incr),
       .time_regs_busy           (time_regs_busy),
       .time_lt                  (time_lt),
@@ -228,6 +316,8 @@ module hfg_regs_tb;
       .booker_stats_event        (booker_event),
       .launch_stats_event        (launch_event),
       .buffer_free_cells         (free_cells),
+      .pon_stats_late            (pon_stats_late),
+      .pon_stats_skip            (pon_stats_skip),
       .regs_stats_read_valid     (regs_stats_read_valid),
       .regs_stats_read           (regs_stats_read),
       .stats_regs_read_valid     (stats_regs_read_valid),
@@ -319,7 +409,17 @@ module hfg_regs_tb;
                   ));
           end else begin
             jump_t jump;
+            longint unsigned command_edge;
             jump = jumps.pop_front();
+            command_edge = (command_edges.size() != 0) ? command_edges.pop_front() : 0;
+            check(
+                posedges - command_edge == ((jump.kind == JUMP_LOAD) ? SPEC_LOAD_LATENCY :
+                                              SPEC_STEP_LATENCY),
+                $sformatf(
+                "ToD %s landed %0d cycles after its command",
+                (jump.kind == JUMP_LOAD) ? "load" : "step",
+                posedges - command_edge
+                ));
             if (jump.kind == JUMP_LOAD) begin
               check(time_tod == jump.load, $sformatf(
                     "ToD after load %h, expected %h", time_tod, jump.load));
@@ -336,63 +436,130 @@ module hfg_regs_tb;
     end
   end
 
-  // Collect flow commits
-  always @(negedge clk) begin
+  // Count rising edges, so that a monitor and a task agree on which edge samples a signal
+  always @(posedge clk) begin
+    posedges <= posedges + 1;
+  end
+
+  // Collect flow and PON commits and conversion handshakes
+  always @(posedge clk) begin
     if (rst_n && regs_class_flow_write) begin
       commit_index.push_back(regs_class_flow_index);
       commit_entry.push_back(regs_class_flow_entry);
+      flow_write_cycles.push_back(posedges);
+    end
+    if (rst_n && regs_pon_pattern_write) begin
+      check(pon_regs_pattern_ready, "PON commit presented while the scheduler was busy");
+      pon_write_cycles.push_back(posedges);
+      pon_write_index.push_back(regs_pon_pattern_index);
+      pon_write_pattern.push_back(regs_pon_pattern);
+    end
+    if (rst_n && regs_time_freq_write) begin
+      freq_write_edge <= posedges;
+    end
+    if (rst_n && busy_previous && !time_regs_busy) begin
+      busy_end_edge <= posedges;
+    end
+    busy_previous <= time_regs_busy;
+    if (rst_n && (regs_time_tod_load || regs_time_tod_step)) begin
+      command_edges.push_back(posedges);
+    end
+    if (rst_n && regs_booker_window_write) begin
+      window_write_cycles.push_back(posedges);
+      window_writes.push_back(regs_booker_window_write_data);
+    end
+    if (rst_n && regs_booker_window_commit) begin
+      window_commit_cycles.push_back(posedges);
+      window_commits.push_back(regs_booker_window_commit_data);
+    end
+    if (rst_n && regs_time_convert_valid && time_regs_convert_ready) begin
+      regs_accept_cycles.push_back(posedges);
+    end
+    if (rst_n && pon_time_convert_valid && time_pon_convert_ready) begin
+      pon_accept_cycles.push_back(posedges);
+    end
+    if (rst_n && time_pon_convert_valid) begin
+      pon_answers <= pon_answers + 1;
+      pon_answer_lt <= time_pon_convert_lt;
+      pon_answer_error <= time_pon_convert_error;
     end
   end
 
+  // PON scheduler model: busy for a while after each commit, or while a test holds it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pon_busy_left <= 0;
+    end else if (regs_pon_pattern_write) begin
+      pon_busy_left <= pon_busy_after_commit;
+    end else if (pon_busy_left != 0) begin
+      pon_busy_left <= pon_busy_left - 1;
+    end
+  end
+
+  assign pon_regs_pattern_ready = !pon_hold_busy && (pon_busy_left == 0);
+
   // Drive statistics events, and single events that a test injects
   always @(negedge clk) begin
-    class_event  <= inject_class;
+    class_event <= inject_class;
     buffer_event <= inject_buffer;
-    mode_event   <= '0;
+    mode_event <= inject_mode;
     booker_event <= inject_booker;
     launch_event <= inject_launch;
-    inject_class  = '0;
+    pon_stats_late <= inject_pon_late;
+    pon_stats_skip <= inject_pon_skip;
+    pon_regs_commit_refused <= inject_pon_refused;
+    inject_class = '0;
     inject_buffer = '0;
+    inject_mode = '0;
     inject_booker = '0;
     inject_launch = '0;
+    inject_pon_late = 1'b0;
+    inject_pon_skip = 1'b0;
+    inject_pon_refused = 1'b0;
     if (rst_n && traffic_mode == 1) begin
       classifier_event_t [NUM_PORTS-1:0] class_next;
       buffer_event_t [NUM_PORTS-1:0] buffer_next;
       mode_event_t [NUM_PORTS-1:0] mode_next;
       booker_event_t [NUM_PORTS-1:0] booker_next;
       launcher_event_t [NUM_PORTS-1:0] launch_next;
-      logic [23:0] bits;
+      logic [NUM_PORT_COUNTERS-1:0] bits;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        for (int counter = 0; counter < 24; counter++) begin
+        for (int counter = 0; counter < NUM_PORT_COUNTERS; counter++) begin
           bits[counter] = ($urandom_range(7) == 0);
         end
-        class_next[port] = '{
-            bits[0],
-            frame_len_t'($urandom_range(16383, 1)),
-            bits[2],
-            bits[3],
-            bits[4]
-        };
-        buffer_next[port] = '{bits[5], bits[6], bits[7]};
-        mode_next[port] = '{
-            bits[8],
-            bits[9],
-            bits[10],
-            bits[11],
-            bits[12],
-            bits[13],
-            bits[14],
-            bits[15]
-        };
-        booker_next[port] = '{bits[16], bits[17], bits[18]};
-        launch_next[port] = '{
-            bits[19],
-            frame_len_t'($urandom_range(16383, 1)),
-            bits[21],
-            bits[22],
-            bits[23]
-        };
-        for (int counter = 0; counter < 24; counter++) begin
+
+        // Every field of every event struct is random, and only the counted fields count
+        class_next[port] =
+            classifier_event_t'($bits(classifier_event_t)'({$urandom(), $urandom()}));
+        buffer_next[port] = buffer_event_t'($bits(buffer_event_t)'($urandom()));
+        mode_next[port] = mode_event_t'($bits(mode_event_t)'($urandom()));
+        booker_next[port] = booker_event_t'($bits(booker_event_t)'($urandom()));
+        launch_next[port] = launcher_event_t'($bits(launcher_event_t)'({$urandom(), $urandom()}));
+        class_next[port].rx_frame = bits[0];
+        class_next[port].rx_bytes = frame_len_t'($urandom_range(16383, 1));
+        class_next[port].fcs_error = bits[2];
+        class_next[port].lookup_miss = bits[3];
+        class_next[port].flow_drop = bits[4];
+        buffer_next[port].no_cell_drop = bits[5];
+        buffer_next[port].overflow_drop = bits[6];
+        buffer_next[port].tap_fault = bits[7];
+        mode_next[port].cut_through = bits[8];
+        mode_next[port].store_forward = bits[9];
+        mode_next[port].fcs_drop = bits[10];
+        mode_next[port].runt_drop = bits[11];
+        mode_next[port].oversize_drop = bits[12];
+        mode_next[port].reserve_drop = bits[13];
+        mode_next[port].disabled_drop = bits[14];
+        launch_next[port].ct_bad_tail_drop = bits[15];
+        booker_next[port].queue_full_drop = bits[16];
+        booker_next[port].no_gap_drop = bits[17];
+        booker_next[port].commit_refused = bits[18];
+        launch_next[port].tx_frame = bits[19];
+        launch_next[port].tx_bytes = frame_len_t'($urandom_range(16383, 1));
+        launch_next[port].stomp = bits[21];
+        launch_next[port].late_launch = bits[22];
+        launch_next[port].late_drop = bits[23];
+        for (int counter = 0; counter < NUM_PORT_COUNTERS; counter++) begin
           if (counter == 1) begin
             if (bits[0]) counter_model[port][1] += class_next[port].rx_bytes;
           end else if (counter == 20) begin
@@ -407,6 +574,16 @@ module hfg_regs_tb;
       mode_event   <= mode_next;
       booker_event <= booker_next;
       launch_event <= launch_next;
+      begin
+        bit late;
+        bit skip;
+        late = ($urandom_range(3) == 0);
+        skip = ($urandom_range(3) == 0);
+        pon_stats_late <= late;
+        pon_stats_skip <= skip;
+        pon_late_model += late;
+        pon_skip_model += skip;
+      end
     end else if (rst_n && traffic_mode == 2) begin
       classifier_event_t [NUM_PORTS-1:0] class_next;
       launcher_event_t [NUM_PORTS-1:0] launch_next;
@@ -445,6 +622,7 @@ module hfg_regs_tb;
                               input logic [3:0] strb, output word_t rdata, output bit slverr,
                               output int unsigned waits);
     @(negedge clk);
+    setup_edge  = posedges;
     apb_psel    = 1'b1;
     apb_penable = 1'b0;
     apb_pwrite  = write;
@@ -538,15 +716,14 @@ module hfg_regs_tb;
     model.push_back('{"BUILD", -1, {16'(NUM_FLOWS), 8'(NUM_WINDOWS), 8'(NUM_PORTS)}, RO, '0, 1});
     model.push_back('{"BUILD_CELLS", -1, {8'h00, 8'(NUM_PON_PATTERNS), 16'(NUM_CELLS)}, RO, '0, 1});
     model.push_back('{"SCRATCH", -1, '0, RW, '1, 1});
-    model.push_back('{"ERROR_STATUS", -1, '0, W1C, 32'h3F, 0});
-    model.push_back('{"ERROR_ENABLE", -1, '0, RW, 32'h3F, 1});
-    model.push_back('{"CT_LATENCY", -1, word_t'(header("CT_LATENCY_MIN")), RW, '1, 0});
-    model.push_back('{"SF_LATENCY", -1, '0, RW, '1, 1});
-    model.push_back('{"MIN_LATENCY", -1, word_t'(header("MIN_LATENCY_RESET")), RW, '1, 1});
-    model.push_back('{"PTP_MARGIN", -1, word_t'(header("PTP_MARGIN_RESET")), RW, '1, 1});
+    model.push_back('{"ERROR_STATUS", -1, '0, W1C, SPEC_ERROR_MASK, 0});
+    model.push_back('{"ERROR_ENABLE", -1, '0, RW, SPEC_ERROR_MASK, 1});
+    model.push_back('{"CT_LATENCY", -1, SPEC_CT_LATENCY_RESET, RW, '1, 0});
+    model.push_back('{"SF_LATENCY", -1, SPEC_SF_LATENCY_RESET, RW, '1, 1});
+    model.push_back('{"MIN_LATENCY", -1, SPEC_MIN_LATENCY_RESET, RW, '1, 1});
+    model.push_back('{"PTP_MARGIN", -1, SPEC_PTP_MARGIN_RESET, RW, '1, 1});
     model.push_back('{"GUARD_BAND", -1, '0, RW, '1, 1});
-    model.push_back('{"PROTECTED_RESERVE", -1, word_t'(header("PROTECTED_RESERVE_RESET")), RW,
-                    reserve_mask, 1});
+    model.push_back('{"PROTECTED_RESERVE", -1, SPEC_PROTECTED_RESERVE_RESET, RW, reserve_mask, 1});
     model.push_back('{"CLASS_TABLE", -1, '0, RW, 32'hFFFF, 1});
     model.push_back('{"TIME_INCR_FRAC", -1, word_t'(header("TIME_INCR_FRAC_RESET")), RW, '1, 0});
     model.push_back('{"TIME_INCR_NS", -1, word_t'(header("TIME_INCR_NS_RESET")), RW, 32'hF, 0});
@@ -598,6 +775,32 @@ module hfg_regs_tb;
     model.push_back('{"FREE_CELLS", -1, word_t'(NUM_CELLS), RO, '0, 0});
     model.push_back('{"FREE_CELLS_LOW", -1, word_t'(NUM_CELLS), RO, '0, 0});
     model.push_back('{"STATS_COMMAND", -1, '0, WO, '0, 0});
+    model.push_back('{"PON_LEAD", -1, '0, RW, 32'h3FFF_FFFF, 1});
+    model.push_back('{"PON_STATUS", -1, '0, RO, '0, 0});
+    model.push_back('{"PON_INDEX", -1, '0, RW, word_t'((1 << SPEC_PATTERN_INDEX_W) - 1), 1});
+    model.push_back('{"PON_CTRL", -1, '0, RW, 32'hFFFF_0001, 1});
+    model.push_back('{"PON_PERIOD_FRAC", -1, '0, RW, '1, 1});
+    model.push_back('{"PON_PERIOD_NS", -1, '0, RW, '1, 1});
+    model.push_back('{"PON_OFFSET", -1, '0, RW, '1, 1});
+    model.push_back('{"PON_BYTES", -1, '0, RW, 32'h00FF_FFFF, 1});
+    model.push_back('{"PON_BASE_FRAC", -1, '0, RW, '1, 1});
+    model.push_back('{"PON_BASE_NS", -1, '0, RW, 32'h3FFF_FFFF, 0});
+    model.push_back('{"PON_BASE_SEC_LO", -1, '0, RW, '1, 1});
+    model.push_back('{"PON_BASE_SEC_HI", -1, '0, RW, 32'hFFFF, 1});
+    model.push_back('{"PON_COMMIT", -1, '0, WO, '0, 0});
+    model.push_back('{"WINDOW_PORT", -1, '0, RW, '1, 0});
+    model.push_back('{"WINDOW_INDEX", -1, '0, RW, word_t'(NUM_WINDOWS - 1), 1});
+    model.push_back('{"WINDOW_START", -1, '0, RW, SPEC_WINDOW_NS_MASK, 1});
+    model.push_back('{"WINDOW_STOP", -1, '0, RW, SPEC_WINDOW_NS_MASK, 1});
+    model.push_back('{"WINDOW_WRITE", -1, '0, WO, '0, 0});
+    model.push_back('{"WINDOW_STATUS", -1, '0, RO, '0, 0});
+    model.push_back('{"WINDOW_CYCLE_TIME", -1, '0, RW, SPEC_WINDOW_NS_MASK, 1});
+    model.push_back('{"WINDOW_COUNT", -1, '0, RW, '1, 0});
+    model.push_back('{"WINDOW_BASE_FRAC", -1, '0, RW, '1, 1});
+    model.push_back('{"WINDOW_BASE_NS", -1, '0, RW, 32'h3FFF_FFFF, 0});
+    model.push_back('{"WINDOW_BASE_SEC_LO", -1, '0, RW, '1, 1});
+    model.push_back('{"WINDOW_BASE_SEC_HI", -1, '0, RW, 32'hFFFF, 1});
+    model.push_back('{"WINDOW_COMMIT", -1, '0, WO, '0, 0});
   endfunction
 
   // RTL map entry for a header name
@@ -663,6 +866,26 @@ module hfg_regs_tb;
       "FREE_CELLS": return ADDR_FREE_CELLS;
       "FREE_CELLS_LOW": return ADDR_FREE_CELLS_LOW;
       "STATS_COMMAND": return ADDR_STATS_COMMAND;
+      "PON_LATE_LO": return ADDR_PON_LATE_LO;
+      "PON_LATE_HI": return ADDR_PON_LATE_HI;
+      "PON_SKIP_LO": return ADDR_PON_SKIP_LO;
+      "PON_SKIP_HI": return ADDR_PON_SKIP_HI;
+      "PON_LEAD": return ADDR_PON_LEAD;
+      "PON_STATUS": return ADDR_PON_STATUS;
+      "PON_INDEX": return ADDR_PON_INDEX;
+      "PON_CTRL": return ADDR_PON_CTRL;
+      "PON_PERIOD_FRAC": return ADDR_PON_PERIOD_FRAC;
+      "PON_PERIOD_NS": return ADDR_PON_PERIOD_NS;
+      "PON_OFFSET": return ADDR_PON_OFFSET;
+      "PON_BYTES": return ADDR_PON_BYTES;
+      "PON_BASE_FRAC": return ADDR_PON_BASE_FRAC;
+      "PON_BASE_NS": return ADDR_PON_BASE_NS;
+      "PON_BASE_SEC_LO": return ADDR_PON_BASE_SEC_LO;
+      "PON_BASE_SEC_HI": return ADDR_PON_BASE_SEC_HI;
+      "PON_COMMIT": return ADDR_PON_COMMIT;
+      "PON_CTRL_ALLOC_ID_SHIFT": return PON_CTRL_ALLOC_ID_LSB;
+      "PON_STATUS_BUSY": return 1 << PON_STATUS_BUSY_BIT;
+      "PON_STATUS_ACTIVE_SHIFT": return PON_STATUS_ACTIVE_LSB;
       "COUNTER_BASE": return ADDR_COUNTER_BASE;
       "COUNTER_PORT_STRIDE": return 256;
       "COUNTER_STRIDE": return 8;
@@ -671,10 +894,19 @@ module hfg_regs_tb;
       "COUNTER_RX_BYTES": return COUNTER_RX_BYTES;
       "COUNTER_TX_BYTES": return COUNTER_TX_BYTES;
       "COUNTER_LATE_DROP": return COUNTER_LATE_DROP;
-      "WINDOW_BASE": return ADDR_WINDOW_BASE;
-      "WINDOW_LAST": return ADDR_WINDOW_LAST;
-      "PATTERN_BASE": return ADDR_PATTERN_BASE;
-      "PATTERN_LAST": return ADDR_PATTERN_LAST;
+      "WINDOW_PORT": return ADDR_WINDOW_PORT;
+      "WINDOW_INDEX": return ADDR_WINDOW_INDEX;
+      "WINDOW_START": return ADDR_WINDOW_START;
+      "WINDOW_STOP": return ADDR_WINDOW_STOP;
+      "WINDOW_WRITE": return ADDR_WINDOW_WRITE;
+      "WINDOW_STATUS": return ADDR_WINDOW_STATUS;
+      "WINDOW_CYCLE_TIME": return ADDR_WINDOW_CYCLE_TIME;
+      "WINDOW_COUNT": return ADDR_WINDOW_COUNT;
+      "WINDOW_BASE_FRAC": return ADDR_WINDOW_BASE_FRAC;
+      "WINDOW_BASE_NS": return ADDR_WINDOW_BASE_NS;
+      "WINDOW_BASE_SEC_LO": return ADDR_WINDOW_BASE_SEC_LO;
+      "WINDOW_BASE_SEC_HI": return ADDR_WINDOW_BASE_SEC_HI;
+      "WINDOW_COMMIT": return ADDR_WINDOW_COMMIT;
       "ID_VALUE": return BLOCK_ID;
       "VERSION_VALUE": return BLOCK_VERSION;
       "PORT_CTRL_OVERHEAD_SHIFT": return PORT_CTRL_OVERHEAD_LSB;
@@ -690,6 +922,8 @@ module hfg_regs_tb;
       "PORT_BYTE_TIME_HI_RESET": return hfg_time_pkg::DEFAULT_BYTE_TIME[39:32];
       "PORT_CTRL_RESET": return (longint'(DEFAULT_OVERHEAD) << PORT_CTRL_OVERHEAD_LSB) | 1;
       "CT_LATENCY_MIN": return CT_LATENCY_MIN;
+      "CT_LATENCY_RESET": return DEFAULT_CT_LATENCY;
+      "SF_LATENCY_RESET": return DEFAULT_SF_LATENCY;
       "TOD_STEP_NS_LIMIT": return hfg_time_pkg::STEP_NS_LIMIT;
       "MIN_LATENCY_RESET": return DEFAULT_MIN_LATENCY;
       "PTP_MARGIN_RESET": return DEFAULT_PTP_MARGIN;
@@ -700,6 +934,7 @@ module hfg_regs_tb;
       "ERROR_NO_CELL": return 1 << 3;
       "ERROR_APB": return 1 << 4;
       "ERROR_CONVERT_RANGE": return 1 << 5;
+      "ERROR_PON_COMMIT_REFUSED": return 1 << 6;
       "TIME_COMMAND_LOAD": return 1 << TIME_COMMAND_LOAD_BIT;
       "TIME_COMMAND_STEP": return 1 << TIME_COMMAND_STEP_BIT;
       "TIME_COMMAND_SNAPSHOT": return 1 << TIME_COMMAND_SNAPSHOT_BIT;
@@ -779,6 +1014,26 @@ module hfg_regs_tb;
         "FREE_CELLS",
         "FREE_CELLS_LOW",
         "STATS_COMMAND",
+        "PON_LATE_LO",
+        "PON_LATE_HI",
+        "PON_SKIP_LO",
+        "PON_SKIP_HI",
+        "PON_LEAD",
+        "PON_STATUS",
+        "PON_INDEX",
+        "PON_CTRL",
+        "PON_PERIOD_FRAC",
+        "PON_PERIOD_NS",
+        "PON_OFFSET",
+        "PON_BYTES",
+        "PON_BASE_FRAC",
+        "PON_BASE_NS",
+        "PON_BASE_SEC_LO",
+        "PON_BASE_SEC_HI",
+        "PON_COMMIT",
+        "PON_CTRL_ALLOC_ID_SHIFT",
+        "PON_STATUS_BUSY",
+        "PON_STATUS_ACTIVE_SHIFT",
         "COUNTER_BASE",
         "COUNTER_PORT_STRIDE",
         "COUNTER_STRIDE",
@@ -787,10 +1042,19 @@ module hfg_regs_tb;
         "COUNTER_RX_BYTES",
         "COUNTER_TX_BYTES",
         "COUNTER_LATE_DROP",
-        "WINDOW_BASE",
-        "WINDOW_LAST",
-        "PATTERN_BASE",
-        "PATTERN_LAST",
+        "WINDOW_PORT",
+        "WINDOW_INDEX",
+        "WINDOW_START",
+        "WINDOW_STOP",
+        "WINDOW_WRITE",
+        "WINDOW_STATUS",
+        "WINDOW_CYCLE_TIME",
+        "WINDOW_COUNT",
+        "WINDOW_BASE_FRAC",
+        "WINDOW_BASE_NS",
+        "WINDOW_BASE_SEC_LO",
+        "WINDOW_BASE_SEC_HI",
+        "WINDOW_COMMIT",
         "ID_VALUE",
         "VERSION_VALUE",
         "PORT_CTRL_OVERHEAD_SHIFT",
@@ -806,15 +1070,17 @@ module hfg_regs_tb;
         "PORT_BYTE_TIME_HI_RESET",
         "PORT_CTRL_RESET",
         "CT_LATENCY_MIN",
+        "CT_LATENCY_RESET",
+        "SF_LATENCY_RESET",
         "MIN_LATENCY_RESET",
         "PTP_MARGIN_RESET",
-        "PROTECTED_RESERVE_RESET",
         "ERROR_LATE_LAUNCH",
         "ERROR_COMMIT_REFUSED",
         "ERROR_TAP_FAULT",
         "ERROR_NO_CELL",
         "ERROR_APB",
         "ERROR_CONVERT_RANGE",
+        "ERROR_PON_COMMIT_REFUSED",
         "TIME_COMMAND_LOAD",
         "TIME_COMMAND_STEP",
         "TIME_COMMAND_SNAPSHOT",
@@ -838,21 +1104,56 @@ module hfg_regs_tb;
     error_bits = '0;
     error_bits.convert_range = 1'b1;
     check(32'(error_bits) == 32'(header("ERROR_CONVERT_RANGE")), "conversion error bit");
-    check(rtl_value("NUM_COUNTERS") == 24, "counter count");
+    error_bits = '0;
+    error_bits.pon_commit_refused = 1'b1;
+    check(32'(error_bits) == 32'(header("ERROR_PON_COMMIT_REFUSED")), "PON commit error bit");
+    check(rtl_value("NUM_COUNTERS") == NUM_PORT_COUNTERS, "counter count");
+
+    // Values the specification fixes, in the header and in the RTL
+    check(header("CT_LATENCY_RESET") == SPEC_CT_LATENCY_RESET, "header ct_latency reset");
+    check(header("CT_LATENCY_MIN") == SPEC_CT_LATENCY_MIN, "header ct_latency minimum");
+    check(header("SF_LATENCY_RESET") == SPEC_SF_LATENCY_RESET, "header sf_latency reset");
+    check(header("MIN_LATENCY_RESET") == SPEC_MIN_LATENCY_RESET, "header min_latency reset");
+    check(header("PTP_MARGIN_RESET") == SPEC_PTP_MARGIN_RESET, "header ptp_margin reset");
+    check(header("ERROR_PON_COMMIT_REFUSED") == 32'h40, "header PON commit error bit");
+    check(rtl_value("PROTECTED_RESERVE_RESET") == SPEC_PROTECTED_RESERVE_RESET,
+          "protected reserve reset of this build");
+    check(header("PROTECTED_RESERVE_RESET") == 64, "header protected reserve reset");
+    check(header("PON_LATE_LO") == 32'h0810 && header("PON_SKIP_HI") == 32'h081C,
+          "PON counter addresses");
+    check(header("PON_LEAD") == 32'h8000 && header("PON_COMMIT") == 32'h8030,
+          "PON register addresses");
+    check(header("WINDOW_PORT") == 32'h4000 && header("WINDOW_COMMIT") == 32'h4038,
+          "window register addresses");
   endtask
 
   task automatic test_reset_values(ref register_t model[$]);
-    $display("[regs] reset: read %0d registers and %0d counters", model.size(), NUM_PORTS * 24);
+    $display("[regs] reset: read %0d registers and %0d counters", model.size(),
+             NUM_PORTS * NUM_PORT_COUNTERS + 2);
     foreach (model[index]) begin
       expect_read(model_address(model[index]), model[index].reset, $sformatf(
                   "%s(%0d) reset", model[index].name, model[index].port));
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int counter = 0; counter < 24; counter++) begin
+      for (int counter = 0; counter < NUM_PORT_COUNTERS; counter++) begin
         expect_read(counter_address(port, counter, 0), '0, "counter reset");
         expect_read(counter_address(port, counter, 1), '0, "counter reset");
       end
     end
+    expect_read(header("PON_LATE_LO"), '0, "PON late counter reset");
+    expect_read(header("PON_LATE_HI"), '0, "PON late counter reset");
+    expect_read(header("PON_SKIP_LO"), '0, "PON skip counter reset");
+    expect_read(header("PON_SKIP_HI"), '0, "PON skip counter reset");
+    check(regs_config.ct_latency == SPEC_CT_LATENCY_RESET, "ct_latency on the configuration");
+    check(regs_config.sf_latency == SPEC_SF_LATENCY_RESET, "sf_latency on the configuration");
+    check(regs_config.min_latency == SPEC_MIN_LATENCY_RESET, "min_latency on the configuration");
+    check(regs_config.ptp_margin == SPEC_PTP_MARGIN_RESET, "ptp_margin on the configuration");
+    check(32'(regs_config.protected_reserve) == SPEC_PROTECTED_RESERVE_RESET,
+          "protected reserve on the configuration");
+    check(
+        !regs_pon_pattern_write && regs_pon_lead == '0 && regs_pon_pattern == '0 &&
+          regs_pon_pattern_index == '0,
+        "PON outputs after reset");
   endtask
 
   task automatic test_access(ref register_t model[$]);
@@ -898,13 +1199,41 @@ module hfg_regs_tb;
 
     // Clamp of the cut-through latency
     apb_write(header("CT_LATENCY"), 0);
-    expect_read(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")), "clamped ct_latency");
-    apb_write(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")) - 1);
-    expect_read(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")), "clamped ct_latency");
-    apb_write(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")) + 1);
-    expect_read(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")) + 1, "ct_latency");
-    check(regs_config.ct_latency == latency_t'(header("CT_LATENCY_MIN")) + 1,
-          "ct_latency on the configuration");
+    expect_read(header("CT_LATENCY"), SPEC_CT_LATENCY_MIN, "clamped ct_latency");
+    apb_write(header("CT_LATENCY"), SPEC_CT_LATENCY_MIN - 1);
+    expect_read(header("CT_LATENCY"), SPEC_CT_LATENCY_MIN, "clamped ct_latency");
+    check(regs_config.ct_latency == SPEC_CT_LATENCY_MIN, "clamped ct_latency on the configuration");
+    apb_write(header("CT_LATENCY"), SPEC_CT_LATENCY_MIN);
+    expect_read(header("CT_LATENCY"), SPEC_CT_LATENCY_MIN, "smallest ct_latency");
+    apb_write(header("CT_LATENCY"), SPEC_CT_LATENCY_MIN + 1);
+    expect_read(header("CT_LATENCY"), SPEC_CT_LATENCY_MIN + 1, "ct_latency");
+    check(regs_config.ct_latency == SPEC_CT_LATENCY_MIN + 1, "ct_latency on the configuration");
+    apb_write(header("CT_LATENCY"), 32'h0000_0001, 0, 4'b0001);
+    expect_read(header("CT_LATENCY"), SPEC_CT_LATENCY_MIN, "strobed write below the minimum");
+    apb_write(header("CT_LATENCY"), SPEC_CT_LATENCY_RESET);
+    expect_read(header("CT_LATENCY"), SPEC_CT_LATENCY_RESET, "ct_latency back at reset");
+
+    // A PON base time must be a ToD
+    apb_write(header("PON_BASE_NS"), 1_000_000_000, 1'b1);
+    apb_write(header("PON_BASE_NS"), 999_999_999);
+    expect_read(header("PON_BASE_NS"), 999_999_999, "largest PON base nanoseconds");
+    apb_write(header("PON_BASE_NS"), 32'h4000_0000, 1'b1);
+    apb_write(header("PON_BASE_NS"), 0);
+
+    // Window staging values the booker cannot take
+    apb_write(header("WINDOW_PORT"), word_t'(NUM_PORTS), 1'b1);
+    apb_write(header("WINDOW_PORT"), 32'hFFFF_FFFF, 1'b1);
+    apb_write(header("WINDOW_PORT"), word_t'(NUM_PORTS - 1));
+    expect_read(header("WINDOW_PORT"), word_t'(NUM_PORTS - 1), "last window port");
+    apb_write(header("WINDOW_PORT"), 0);
+    apb_write(header("WINDOW_COUNT"), word_t'(NUM_WINDOWS + 1), 1'b1);
+    apb_write(header("WINDOW_COUNT"), word_t'(NUM_WINDOWS));
+    expect_read(header("WINDOW_COUNT"), word_t'(NUM_WINDOWS), "largest window count");
+    apb_write(header("WINDOW_COUNT"), 0);
+    apb_write(header("WINDOW_BASE_NS"), 1_000_000_000, 1'b1);
+    apb_write(header("WINDOW_BASE_NS"), 999_999_999);
+    expect_read(header("WINDOW_BASE_NS"), 999_999_999, "largest window base nanoseconds");
+    apb_write(header("WINDOW_BASE_NS"), 0);
 
     // Values the units cannot take
     apb_write(header("TOD_LOAD_NS"), 1_000_000_000, 1'b1);
@@ -950,20 +1279,25 @@ module hfg_regs_tb;
         32'h041C,
         32'h07FC,
         32'h080C,
+        32'h0820,
         32'h0FFC,
         32'h2000,
         32'h3FFC,
+        32'h8034,
+        32'h8100,
+        32'h8FFC,
         32'h9000,
         32'hFFFC,
-        header("WINDOW_BASE"),
-        header("WINDOW_BASE") + 32'h1230,
-        header("WINDOW_LAST") - 3,
-        header("PATTERN_BASE"),
-        header("PATTERN_BASE") + 32'h0404,
-        header("PATTERN_LAST") - 3,
+        32'h4018,
+        32'h401C,
+        32'h403C,
+        32'h4400,
+        32'h5230,
+        32'h7FFC,
         port_address("PORT_CTRL", NUM_PORTS),
         counter_address(NUM_PORTS, 0, 0),
         counter_address(0, 24, 0),
+        counter_address(0, 25, 0),
         counter_address(0, 31, 1)
     };
     foreach (addresses[index]) begin
@@ -1053,6 +1387,48 @@ module hfg_regs_tb;
     apb_write(header("FLOW_COMMIT"), 0);
     wait_cycles(4);
     check(commit_index.size() == 0, "commit of zero");
+    test_flow_spacing();
+  endtask
+
+  // Back-to-back commits of this master are five cycles apart, so the register block holds the
+  // later ones until the commit spacing has passed
+  task automatic test_flow_spacing();
+    word_t       data;
+    bit          slverr;
+    int unsigned waits  [4];
+    $display("[regs] flow: commits at least %0d cycles apart", SPEC_FLOW_COMMIT_SPACING);
+    wait_cycles(SPEC_FLOW_COMMIT_SPACING);
+    flow_write_cycles.delete();
+    commit_index.delete();
+    commit_entry.delete();
+    for (int index = 0; index < 3; index++) begin
+      apb_transfer(1'b1, header("FLOW_COMMIT"), 1, 4'hF, data, slverr, waits[index]);
+      check(!slverr, "flow commit refused");
+    end
+    wait_cycles(SPEC_FLOW_COMMIT_SPACING - 1);
+    apb_transfer(1'b1, header("FLOW_COMMIT"), 1, 4'hF, data, slverr, waits[3]);
+    wait_cycles(4);
+    check(flow_write_cycles.size() == 4, $sformatf(
+          "%0d flow writes for four commits", flow_write_cycles.size()));
+    if (flow_write_cycles.size() == 4) begin
+      check(
+          flow_write_cycles[1] - flow_write_cycles[0] == SPEC_FLOW_COMMIT_SPACING &&
+            flow_write_cycles[2] - flow_write_cycles[1] == SPEC_FLOW_COMMIT_SPACING,
+          $sformatf(
+          "flow writes %0d and %0d cycles apart",
+          flow_write_cycles[1] - flow_write_cycles[0],
+          flow_write_cycles[2] - flow_write_cycles[1]
+          ));
+      check(flow_write_cycles[3] - flow_write_cycles[2] > SPEC_FLOW_COMMIT_SPACING,
+            "late flow write delayed");
+    end
+    check(
+        waits[0] == 2 && waits[1] == 2 + SPEC_FLOW_COMMIT_SPACING - 5 &&
+          waits[2] == 2 + SPEC_FLOW_COMMIT_SPACING - 5 && waits[3] == 2,
+        $sformatf("flow commit wait states %0d %0d %0d %0d", waits[0], waits[1], waits[2], waits[3]
+        ));
+    commit_index.delete();
+    commit_entry.delete();
   endtask
 
   // Take a snapshot and check it against the cycle it came from
@@ -1090,6 +1466,7 @@ module hfg_regs_tb;
     wait_cycles(6);
     check(jumps.size() == 0, "ToD load did not land");
     jumps.delete();
+    command_edges.delete();
   endtask
 
   task automatic tod_step(input int signed ns, input word_t frac);
@@ -1102,6 +1479,7 @@ module hfg_regs_tb;
     wait_cycles(6);
     check(jumps.size() == 0, "ToD step did not land");
     jumps.delete();
+    command_edges.delete();
   endtask
 
   // Load, then step six cycles later, with the monitor checking both changes
@@ -1119,6 +1497,7 @@ module hfg_regs_tb;
     wait_cycles(6);
     check(jumps.size() == 0, "load and step did not land");
     jumps.delete();
+    command_edges.delete();
   endtask
 
   task automatic test_tod();
@@ -1169,6 +1548,12 @@ module hfg_regs_tb;
   task automatic set_freq(input freq_t freq);
     apb_write(header("TIME_FREQ"), word_t'(freq));
     wait_status(word_t'(header("TIME_STATUS_UPDATE_BUSY")), 1'b0, "update done");
+    check(busy_end_edge > freq_write_edge && busy_end_edge - freq_write_edge <= SPEC_FREQ_UPDATE,
+          $sformatf(
+          "frequency update took %0d cycles, at most %0d",
+          busy_end_edge - freq_write_edge,
+          SPEC_FREQ_UPDATE
+          ));
     wait_cycles(8);
   endtask
 
@@ -1374,7 +1759,7 @@ module hfg_regs_tb;
     wait_cycles(5);
     expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_COMMIT_REFUSED") | header(
                 "ERROR_TAP_FAULT") | header("ERROR_NO_CELL")), "error sources");
-    apb_write(header("ERROR_ENABLE"), 32'h3F);
+    apb_write(header("ERROR_ENABLE"), SPEC_ERROR_MASK);
     wait_cycles(2);
     check(irq, "interrupt from any enabled source");
     apb_write(header("ERROR_STATUS"), word_t'(header("ERROR_TAP_FAULT")), 0, 4'b0001);
@@ -1383,6 +1768,18 @@ module hfg_regs_tb;
     apb_write(header("ERROR_STATUS"), '1);
     wait_cycles(2);
     check(!irq, "interrupt after clearing all");
+
+    // A refused PON commit
+    apb_write(header("ERROR_ENABLE"), word_t'(header("ERROR_PON_COMMIT_REFUSED")));
+    inject_pon_refused = 1'b1;
+    wait_cycles(4);
+    check(irq, "interrupt from a refused PON commit");
+    expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_PON_COMMIT_REFUSED")),
+                "PON commit error");
+    apb_write(header("ERROR_STATUS"), word_t'(header("ERROR_PON_COMMIT_REFUSED")));
+    wait_cycles(2);
+    check(!irq, "interrupt after the PON error is cleared");
+    apb_write(header("ERROR_ENABLE"), SPEC_ERROR_MASK);
 
     // An event in the cycle of its clear stays set; the injection lands with the setup phase
     @(negedge clk);
@@ -1405,8 +1802,18 @@ module hfg_regs_tb;
 
   task automatic check_counters(input string what);
     longint unsigned value;
+    word_t low;
+    word_t high;
+    apb_read(header("PON_LATE_LO"), low);
+    apb_read(header("PON_LATE_HI"), high);
+    check({high, low} == pon_late_model, $sformatf(
+          "%s: PON late counter reads %0d, model %0d", what, {high, low}, pon_late_model));
+    apb_read(header("PON_SKIP_LO"), low);
+    apb_read(header("PON_SKIP_HI"), high);
+    check({high, low} == pon_skip_model, $sformatf(
+          "%s: PON skip counter reads %0d, model %0d", what, {high, low}, pon_skip_model));
     for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int counter = 0; counter < 24; counter++) begin
+      for (int counter = 0; counter < NUM_PORT_COUNTERS; counter++) begin
         read_counter(port, counter, value);
         check(value == counter_model[port][counter], $sformatf(
               "%s: port %0d counter %0d reads %0d, model %0d",
@@ -1431,6 +1838,29 @@ module hfg_regs_tb;
     traffic_mode = 0;
     wait_cycles(6);
     check_counters("random events");
+
+    // The cut-through bad-tail drop is the launcher's event, not the mode selector's
+    $display("[regs] statistics: cut-through bad-tail drops come from the launcher");
+    @(negedge clk);
+    inject_mode[0] = mode_event_t'('1);
+    inject_mode[0].cut_through = 1'b0;
+    inject_mode[0].store_forward = 1'b0;
+    inject_mode[0].fcs_drop = 1'b0;
+    inject_mode[0].runt_drop = 1'b0;
+    inject_mode[0].oversize_drop = 1'b0;
+    inject_mode[0].reserve_drop = 1'b0;
+    inject_mode[0].disabled_drop = 1'b0;
+    @(negedge clk);
+    inject_launch[NUM_PORTS-1].ct_bad_tail_drop = 1'b1;
+    counter_model[NUM_PORTS-1][15]++;
+    @(negedge clk);
+    inject_pon_late = 1'b1;
+    pon_late_model++;
+    @(negedge clk);
+    inject_pon_skip = 1'b1;
+    pon_skip_model++;
+    wait_cycles(6);
+    check_counters("single events");
 
     // Carries out of the low parts
     $display("[regs] statistics: carries of event and byte counters");
@@ -1515,18 +1945,499 @@ module hfg_regs_tb;
 
     // Free-cell level and low watermark
     $display("[regs] statistics: free cells and low watermark");
-    free_cells = cell_count_t'(NUM_CELLS - 100);
+    free_cells = cell_count_t'(NUM_CELLS - NUM_CELLS / 16);
     wait_cycles(3);
-    free_cells = cell_count_t'(NUM_CELLS - 300);
+    free_cells = cell_count_t'(NUM_CELLS - NUM_CELLS / 4);
     wait_cycles(3);
-    free_cells = cell_count_t'(NUM_CELLS - 50);
+    free_cells = cell_count_t'(NUM_CELLS - NUM_CELLS / 8);
     wait_cycles(3);
-    expect_read(header("FREE_CELLS"), word_t'(NUM_CELLS - 50), "free cells");
-    expect_read(header("FREE_CELLS_LOW"), word_t'(NUM_CELLS - 300), "low watermark");
+    expect_read(header("FREE_CELLS"), word_t'(NUM_CELLS - NUM_CELLS / 8), "free cells");
+    expect_read(header("FREE_CELLS_LOW"), word_t'(NUM_CELLS - NUM_CELLS / 4), "low watermark");
     apb_write(header("STATS_COMMAND"), 1);
     wait_cycles(2);
-    expect_read(header("FREE_CELLS_LOW"), word_t'(NUM_CELLS - 50), "watermark after reset");
+    expect_read(header("FREE_CELLS_LOW"), word_t'(NUM_CELLS - NUM_CELLS / 8),
+                "watermark after reset");
     free_cells = cell_count_t'(NUM_CELLS);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // PON pattern registers
+
+  function automatic pon_pattern_t random_pattern();
+    pon_pattern_t pattern;
+    pattern.enable      = 1'($urandom());
+    pattern.alloc_id    = 16'($urandom());
+    pattern.period.ns   = $urandom();
+    pattern.period.frac = $urandom();
+    pattern.offset      = $urandom();
+    pattern.bytes       = 24'($urandom());
+    pattern.base.sec    = {16'($urandom()), $urandom()};
+    pattern.base.ns     = 30'($urandom_range(999_999_999));
+    pattern.base.frac   = $urandom();
+    return pattern;
+  endfunction
+
+  task automatic pon_stage(input pattern_index_t index, input pon_pattern_t pattern);
+    apb_write(header("PON_INDEX"), word_t'(index));
+    apb_write(header("PON_CTRL"), (word_t'(pattern.alloc_id) << header("PON_CTRL_ALLOC_ID_SHIFT"
+              )) | word_t'(pattern.enable));
+    apb_write(header("PON_PERIOD_FRAC"), pattern.period.frac);
+    apb_write(header("PON_PERIOD_NS"), pattern.period.ns);
+    apb_write(header("PON_OFFSET"), pattern.offset);
+    apb_write(header("PON_BYTES"), word_t'(pattern.bytes));
+    apb_write(header("PON_BASE_FRAC"), pattern.base.frac);
+    apb_write(header("PON_BASE_NS"), word_t'(pattern.base.ns));
+    apb_write(header("PON_BASE_SEC_LO"), pattern.base.sec[31:0]);
+    apb_write(header("PON_BASE_SEC_HI"), word_t'(pattern.base.sec[47:32]));
+  endtask
+
+  // Commit while the scheduler stays busy until the given number of cycles after the setup
+  // phase. The commit is presented in the first cycle from the execute stage on (two cycles
+  // after the setup) in which the scheduler is ready, and PREADY follows a cycle later.
+  task automatic pon_commit_released(input int unsigned release_after, input pattern_index_t index,
+                                     input pon_pattern_t pattern);
+    word_t       data;
+    bit          slverr;
+    int unsigned waits;
+    int unsigned expected;
+    pon_write_cycles.delete();
+    pon_write_index.delete();
+    pon_write_pattern.delete();
+    @(negedge clk);
+    pon_hold_busy = 1'b1;
+    fork
+      apb_transfer(1'b1, header("PON_COMMIT"), 1, 4'hF, data, slverr, waits);
+      begin
+        @(negedge clk);
+        repeat (release_after) @(negedge clk);
+        pon_hold_busy = 1'b0;
+      end
+    join
+    wait_cycles(3);
+    expected = (release_after > 2) ? release_after : 2;
+    check(!slverr, "PON commit refused by the register block");
+    check(waits == expected, $sformatf(
+          "PON commit released after %0d cycles took %0d wait states, expected %0d",
+          release_after,
+          waits,
+          expected
+          ));
+    check(pon_write_cycles.size() == 1, $sformatf(
+          "%0d PON commits for one write", pon_write_cycles.size()));
+    if (pon_write_cycles.size() == 1) begin
+      check(pon_write_cycles[0] == setup_edge + expected, $sformatf(
+            "PON commit %0d cycles after the setup, expected %0d",
+            pon_write_cycles[0] - setup_edge,
+            expected
+            ));
+      check(pon_write_index[0] == index && pon_write_pattern[0] == pattern, $sformatf(
+            "PON commit of %0d %h, staged %0d %h",
+            pon_write_index[0],
+            pon_write_pattern[0],
+            index,
+            pattern
+            ));
+    end
+  endtask
+
+  task automatic test_pon();
+    pattern_index_t index;
+    pon_pattern_t   pattern;
+    word_t          data;
+    bit             slverr;
+    int unsigned    waits            [                                2];
+    lead_t          lead;
+    int unsigned    release_distances[] = '{0, 1, 2, 3, 4, 9, 40, 300};
+    $display("[regs] PON: staging, lead, status and commits held for the scheduler");
+
+    // Staging writes reach the outputs but present no commit
+    pon_write_cycles.delete();
+    index   = pattern_index_t'($urandom());
+    pattern = random_pattern();
+    pon_stage(index, pattern);
+    lead = lead_t'($urandom());
+    apb_write(header("PON_LEAD"), word_t'(lead));
+    wait_cycles(3);
+    check(pon_write_cycles.size() == 0, "PON staging write presented a commit");
+    check(regs_pon_pattern == pattern && regs_pon_pattern_index == index, "staged PON pattern");
+    check(regs_pon_lead == lead, "PON lead output");
+
+    // Status mirrors the scheduler
+    pon_regs_active = NUM_PON_PATTERNS'({$urandom(), $urandom()});
+    @(negedge clk);
+    pon_hold_busy = 1'b1;
+    expect_read(header("PON_STATUS"), (word_t'(pon_regs_active) << header("PON_STATUS_ACTIVE_SHIFT"
+                )) | word_t'(header("PON_STATUS_BUSY")), "PON status busy");
+    pon_hold_busy = 1'b0;
+    expect_read(header("PON_STATUS"), word_t'(pon_regs_active) << header("PON_STATUS_ACTIVE_SHIFT"),
+                "PON status ready");
+    pon_regs_active = '0;
+
+    // Commits released at several distances from the setup phase
+    foreach (release_distances[distance]) begin
+      index   = pattern_index_t'($urandom());
+      pattern = random_pattern();
+      pon_stage(index, pattern);
+      pon_commit_released(release_distances[distance], index, pattern);
+    end
+
+    // A scheduler that is busy after each commit holds the next one
+    pon_busy_after_commit = 20;
+    pon_write_cycles.delete();
+    apb_transfer(1'b1, header("PON_COMMIT"), 1, 4'hF, data, slverr, waits[0]);
+    apb_transfer(1'b1, header("PON_COMMIT"), 1, 4'hF, data, slverr, waits[1]);
+    wait_cycles(3);
+    check(pon_write_cycles.size() == 2, $sformatf(
+          "%0d PON commits for two writes", pon_write_cycles.size()));
+    if (pon_write_cycles.size() == 2) begin
+      check(pon_write_cycles[1] - pon_write_cycles[0] == pon_busy_after_commit + 1, $sformatf(
+            "PON commits %0d cycles apart, scheduler busy for %0d",
+            pon_write_cycles[1] - pon_write_cycles[0],
+            pon_busy_after_commit
+            ));
+    end
+    check(waits[0] == 2 && waits[1] == pon_busy_after_commit - 2, $sformatf(
+          "PON commit wait states %0d and %0d", waits[0], waits[1]));
+    wait_cycles(pon_busy_after_commit);
+    pon_busy_after_commit = 0;
+
+    // Commits without the strobe of bit 0, or with bit 0 clear, do nothing and do not wait
+    pon_write_cycles.delete();
+    @(negedge clk);
+    pon_hold_busy = 1'b1;
+    apb_transfer(1'b1, header("PON_COMMIT"), 1, 4'b1110, data, slverr, waits[0]);
+    apb_transfer(1'b1, header("PON_COMMIT"), 32'hFFFF_FFFE, 4'hF, data, slverr, waits[1]);
+    pon_hold_busy = 1'b0;
+    wait_cycles(3);
+    check(pon_write_cycles.size() == 0, "PON commit without its bit");
+    check(waits[0] == 2 && waits[1] == 2, "PON commit without its bit waited");
+    expect_read(header("PON_COMMIT"), '0, "PON commit reads as zero");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Window table registers
+
+  task automatic window_stage_commit(input port_t port, input logic [24:0] cycle_time,
+                                     input int unsigned count, input tod_t base);
+    apb_write(header("WINDOW_PORT"), word_t'(port));
+    apb_write(header("WINDOW_CYCLE_TIME"), word_t'(cycle_time));
+    apb_write(header("WINDOW_COUNT"), word_t'(count));
+    apb_write(header("WINDOW_BASE_FRAC"), base.frac);
+    apb_write(header("WINDOW_BASE_NS"), word_t'(base.ns));
+    apb_write(header("WINDOW_BASE_SEC_LO"), base.sec[31:0]);
+    apb_write(header("WINDOW_BASE_SEC_HI"), word_t'(base.sec[47:32]));
+  endtask
+
+  task automatic test_windows();
+    word_t                  data;
+    bit                     slverr;
+    int unsigned            waits;
+    port_t                  port;
+    window_write_t          entry;
+    tod_t                   base;
+    logic            [24:0] cycle_time;
+    int unsigned            count;
+    longint unsigned        setup;
+    $display("[regs] windows: entry writes, commits with their base time in LT, pending ports");
+
+    // Entry writes, one write per command with the whole staged entry
+    window_write_cycles.delete();
+    window_writes.delete();
+    for (int round = 0; round < 8; round++) begin
+      entry.port = port_t'($urandom_range(NUM_PORTS - 1));
+      entry.index = hfg_booker_pkg::window_index_t'($urandom());
+      entry.entry.start = 25'($urandom());
+      entry.entry.stop = 25'($urandom());
+      apb_write(header("WINDOW_PORT"), word_t'(entry.port));
+      apb_write(header("WINDOW_INDEX"), word_t'(entry.index));
+      apb_write(header("WINDOW_START"), word_t'(entry.entry.start) | 32'hFE00_0000);
+      apb_write(header("WINDOW_STOP"), word_t'(entry.entry.stop));
+      wait_cycles(3);
+      check(window_write_cycles.size() == 0, "window staging write reached the booker");
+      apb_transfer(1'b1, header("WINDOW_WRITE"), 1, 4'hF, data, slverr, waits);
+      setup = setup_edge;
+      wait_cycles(3);
+      check(!slverr && waits == 2, $sformatf(
+            "window write: PSLVERR %0d, %0d wait states", slverr, waits));
+      check(window_write_cycles.size() == 1, $sformatf(
+            "%0d window writes for one command", window_write_cycles.size()));
+      if (window_write_cycles.size() == 1) begin
+        check(window_write_cycles[0] == setup + 3, "window write with the register response");
+        check(window_writes[0] == entry, $sformatf(
+              "window write %h, staged %h", window_writes[0], entry));
+      end
+      window_write_cycles.delete();
+      window_writes.delete();
+    end
+    apb_write(header("WINDOW_WRITE"), 1, 0, 4'b1110);
+    apb_write(header("WINDOW_WRITE"), 32'hFFFF_FFFE);
+    wait_cycles(3);
+    check(window_write_cycles.size() == 0, "window write without its bit");
+
+    // A commit converts its base time and then reaches the booker with every staged field
+    window_commit_cycles.delete();
+    window_commits.delete();
+    for (int round = 0; round < 4; round++) begin
+      port = port_t'($urandom_range(NUM_PORTS - 1));
+      cycle_time = 25'($urandom());
+      count = $urandom_range(NUM_WINDOWS);
+      base = tod_from_linear(
+          tod_linear(time_tod) + (wide_t'($urandom_range(3_000_000)) <<< 32) + wide_t'($urandom()));
+      window_stage_commit(port, cycle_time, count, base);
+      apb_transfer(1'b1, header("WINDOW_COMMIT"), 1, 4'hF, data, slverr, waits);
+      setup = setup_edge;
+      wait_cycles(3);
+      check(!slverr, "window commit refused");
+      check(waits == SPEC_CONVERT_LATENCY + 4, $sformatf(
+            "window commit took %0d wait states, expected %0d", waits, SPEC_CONVERT_LATENCY + 4));
+      check(window_commit_cycles.size() == 1, $sformatf(
+            "%0d window commits for one command", window_commit_cycles.size()));
+      if (window_commit_cycles.size() == 1) begin
+        check(window_commit_cycles[0] == setup + SPEC_CONVERT_LATENCY + 5,
+              "window commit with the register response");
+        check(
+            window_commits[0].port == port && window_commits[0].cycle_time == cycle_time &&
+              window_commits[0].count == hfg_booker_pkg::window_count_t'(count),
+            $sformatf("window commit %h", window_commits[0]));
+        check(window_commits[0].base == lt_to_bt(expected_lt(base)), $sformatf(
+              "window commit base %h, model %h", window_commits[0].base, lt_to_bt(expected_lt(base))
+              ));
+      end
+      window_commit_cycles.delete();
+      window_commits.delete();
+    end
+
+    // A commit waits for a software conversion that runs
+    port = port_t'(NUM_PORTS - 1);
+    base = tod_from_linear(tod_linear(time_tod) + (wide_t'(5_000_000) <<< 32));
+    window_stage_commit(port, 25'd1000, 1, base);
+    apb_write(header("CONV_TOD_SEC_LO"), time_tod.sec[31:0] + 2);
+    apb_write(header("CONV_TOD_SEC_HI"), word_t'(time_tod.sec[47:32]));
+    apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_CONVERT")));
+    apb_transfer(1'b1, header("WINDOW_COMMIT"), 1, 4'hF, data, slverr, waits);
+    wait_cycles(3);
+    check(!slverr && waits > SPEC_CONVERT_LATENCY + 4, $sformatf(
+          "window commit behind a software conversion: PSLVERR %0d, %0d wait states", slverr, waits
+          ));
+    check(window_commits.size() == 1 && window_commits[0].base == lt_to_bt(expected_lt(base)),
+          "window commit behind a software conversion");
+    expect_read(header("TIME_STATUS"), word_t'(header("TIME_STATUS_CONVERT_DONE")),
+                "software conversion done before the window commit");
+    window_commit_cycles.delete();
+    window_commits.delete();
+
+    // ... also while the software conversion still waits behind a PON conversion
+    begin
+      tod_t        regs_target;
+      tod_t        pon_target;
+      int unsigned accepts;
+      int unsigned answers;
+      word_t       words       [3];
+      regs_target = tod_from_linear(tod_linear(time_tod) + (wide_t'(4_000_000_000) <<< 32) + 3);
+      pon_target = tod_from_linear(tod_linear(time_tod) + (wide_t'(9_000) <<< 32) + 7);
+      base = tod_from_linear(tod_linear(time_tod) + (wide_t'(6_000_000) <<< 32) + 11);
+      window_stage_commit(port, 25'd2000, 2, base);
+      apb_write(header("CONV_TOD_FRAC"), regs_target.frac);
+      apb_write(header("CONV_TOD_NS"), word_t'(regs_target.ns));
+      apb_write(header("CONV_TOD_SEC_LO"), regs_target.sec[31:0]);
+      apb_write(header("CONV_TOD_SEC_HI"), word_t'(regs_target.sec[47:32]));
+      accepts = pon_accept_cycles.size();
+      answers = pon_answers;
+      @(negedge clk);
+      pon_time_convert_tod   = pon_target;
+      pon_time_convert_valid = 1'b1;
+      while (pon_accept_cycles.size() == accepts) @(negedge clk);
+      pon_time_convert_valid = 1'b0;
+      apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_CONVERT")));
+      check(regs_time_convert_valid && !time_regs_convert_ready,
+            "software conversion waits behind the PON conversion");
+      apb_transfer(1'b1, header("WINDOW_COMMIT"), 1, 4'hF, data, slverr, waits);
+      wait_cycles(3);
+      check(!slverr && pon_answers == answers + 1 && pon_answer_lt == expected_lt(pon_target),
+            "PON conversion ahead of the software conversion and the window commit");
+      check(window_commits.size() == 1 && window_commits[0].base == lt_to_bt(expected_lt(base)),
+            "window commit behind a waiting software conversion");
+      apb_read(header("CONV_LT_FRAC"), words[0]);
+      apb_read(header("CONV_LT_NS_LO"), words[1]);
+      apb_read(header("CONV_LT_NS_HI"), words[2]);
+      check(lt_t'({words[2][15:0], words[1], words[0]}) == expected_lt(regs_target), $sformatf(
+            "software conversion %h next to a window commit, model %h",
+            {
+              words[2][15:0], words[1], words[0]
+            },
+            expected_lt(
+                regs_target
+            )
+            ));
+      window_commit_cycles.delete();
+      window_commits.delete();
+    end
+
+    // A base time outside the conversion range is refused and flagged
+    apb_write(header("ERROR_STATUS"), '1);
+    window_stage_commit(0, 25'd1000, 1,
+                        '{sec: time_tod.sec + 48'h8000_0000, ns: 30'd0, frac: 0});
+    apb_write(header("WINDOW_COMMIT"), 1, 1'b1);
+    wait_cycles(3);
+    check(window_commits.size() == 0, "window commit with a base out of range");
+    expect_read(header("ERROR_STATUS"), word_t'(header("ERROR_CONVERT_RANGE") | header("ERROR_APB"
+                )), "window base out of range");
+    apb_write(header("ERROR_STATUS"), '1);
+
+    // A pending port takes neither entry writes nor commits
+    port = port_t'($urandom_range(NUM_PORTS - 1));
+    booker_regs_window_pending = NUM_PORTS'(1) << port;
+    wait_cycles(2);
+    expect_read(header("WINDOW_STATUS"), word_t'(booker_regs_window_pending), "pending ports");
+    window_stage_commit(port, 25'd1000, 1, time_tod);
+    apb_transfer(1'b1, header("WINDOW_WRITE"), 1, 4'hF, data, slverr, waits);
+    check(slverr && waits == 2, "window write to a pending port");
+    apb_transfer(1'b1, header("WINDOW_COMMIT"), 1, 4'hF, data, slverr, waits);
+    check(slverr && waits == 2, "window commit to a pending port");
+    apb_write(header("WINDOW_PORT"), word_t'((port + 1) % NUM_PORTS));
+    apb_write(header("WINDOW_WRITE"), 1);
+    wait_cycles(3);
+    check(
+        window_commits.size() == 0 && window_writes.size() == 1 &&
+          window_writes[0].port == port_t'((port + 1) % NUM_PORTS),
+        "only the port that is not pending takes a write");
+    booker_regs_window_pending = '0;
+    wait_cycles(2);
+    expect_read(header("WINDOW_STATUS"), '0, "no pending port");
+    apb_write(header("ERROR_STATUS"), '1);
+    window_write_cycles.delete();
+    window_writes.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Conversion arbiter
+
+  // Expected LT of a ToD: LT and ToD advance together, so any recent cycle gives the offset
+  function automatic lt_t expected_lt(input tod_t target);
+    wide_t expected;
+    expected = lt_linear(time_lt) + tod_linear(target) - tod_linear(time_tod);
+    expected = expected & (TWO_80 - 1);
+    return lt_t'(expected[79:0]);
+  endfunction
+
+  // Request a conversion as the PON scheduler does and wait for its answer
+  task automatic pon_convert(input tod_t target, output lt_t lt, output bit error);
+    int unsigned accepts;
+    int unsigned answers;
+    accepts = pon_accept_cycles.size();
+    answers = pon_answers;
+    pon_time_convert_tod = target;
+    pon_time_convert_valid = 1'b1;
+    while (pon_accept_cycles.size() == accepts) @(negedge clk);
+    pon_time_convert_valid = 1'b0;
+    pon_time_convert_tod   = '0;
+    for (int wait_index = 0; wait_index < 2000 && pon_answers == answers; wait_index++) begin
+      @(negedge clk);
+    end
+    wait_cycles(2);
+    check(pon_answers == answers + 1, $sformatf(
+          "%0d PON answers for one request", pon_answers - answers));
+    lt    = pon_answer_lt;
+    error = pon_answer_error;
+  endtask
+
+  // Start a register conversion and, in the cycle its request appears, a PON conversion
+  task automatic convert_tie(input tod_t regs_target, input tod_t pon_target, input bit pon_first,
+                             input string what);
+    lt_t             pon_lt;
+    bit              pon_error;
+    longint unsigned tie_edge;
+    int unsigned     regs_accepts;
+    int unsigned     pon_accepts;
+    word_t           words        [3];
+    lt_t             regs_lt;
+    apb_write(header("CONV_TOD_FRAC"), regs_target.frac);
+    apb_write(header("CONV_TOD_NS"), word_t'(regs_target.ns));
+    apb_write(header("CONV_TOD_SEC_LO"), regs_target.sec[31:0]);
+    apb_write(header("CONV_TOD_SEC_HI"), word_t'(regs_target.sec[47:32]));
+    regs_accepts = regs_accept_cycles.size();
+    pon_accepts  = pon_accept_cycles.size();
+    fork
+      apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_CONVERT")));
+      begin
+        while (!regs_time_convert_valid) @(negedge clk);
+        tie_edge = posedges;
+        pon_convert(pon_target, pon_lt, pon_error);
+      end
+    join
+    wait_status(word_t'(header("TIME_STATUS_CONVERT_DONE")), 1'b1, "conversion done");
+    check(
+        regs_accept_cycles.size() == regs_accepts + 1 && pon_accept_cycles.size() ==
+          pon_accepts + 1,
+        $sformatf("%s: one request of each accepted", what));
+    if (regs_accept_cycles.size() == regs_accepts + 1 && pon_accept_cycles.size() ==
+        pon_accepts + 1) begin
+      if (pon_first) begin
+        check(
+            pon_accept_cycles[pon_accepts] == tie_edge &&
+              regs_accept_cycles[regs_accepts] > tie_edge,
+            $sformatf(
+            "%s: PON request should go first (PON at %0d, registers at %0d, tie at %0d)",
+            what,
+            pon_accept_cycles[pon_accepts],
+            regs_accept_cycles[regs_accepts],
+            tie_edge
+            ));
+      end else begin
+        check(
+            regs_accept_cycles[regs_accepts] == tie_edge &&
+              pon_accept_cycles[pon_accepts] > tie_edge,
+            $sformatf(
+            "%s: register request should go first (PON at %0d, registers at %0d, tie at %0d)",
+            what,
+            pon_accept_cycles[pon_accepts],
+            regs_accept_cycles[regs_accepts],
+            tie_edge
+            ));
+      end
+    end
+
+    // Each answer reached its own requester
+    check(!pon_error && pon_lt == expected_lt(pon_target), $sformatf(
+          "%s: PON conversion %h, model %h", what, pon_lt, expected_lt(pon_target)));
+    apb_read(header("CONV_LT_FRAC"), words[0]);
+    apb_read(header("CONV_LT_NS_LO"), words[1]);
+    apb_read(header("CONV_LT_NS_HI"), words[2]);
+    regs_lt = '{ns: {words[2][15:0], words[1]}, frac: words[0]};
+    check(regs_lt == expected_lt(regs_target), $sformatf(
+          "%s: register conversion %h, model %h", what, regs_lt, expected_lt(regs_target)));
+  endtask
+
+  task automatic test_arbiter(input bit after_reset);
+    lt_t   lt;
+    tod_t  now;
+    bit    error;
+    tod_t  regs_target;
+    tod_t  pon_target;
+    word_t status;
+    now = time_tod;
+    regs_target = tod_from_linear(tod_linear(now) + (wide_t'(7_000_000_000) <<< 32) + 5);
+    pon_target = tod_from_linear(tod_linear(now) - (wide_t'(2_500_000_000) <<< 32) + 9);
+    if (after_reset) begin
+      $display("[regs] arbiter: the first tie after reset goes to the registers");
+      convert_tie(regs_target, pon_target, 1'b0, "first tie after reset");
+      return;
+    end
+    $display("[regs] arbiter: ties go to the requester not served last, answers to their owner");
+
+    // The register block was served last by the conversion test
+    convert_tie(regs_target, pon_target, 1'b1, "tie after register conversions");
+    convert_tie(pon_target, regs_target, 1'b1, "tie after a tie");
+    pon_convert(pon_target, lt, error);
+    check(!error && lt == expected_lt(pon_target), "PON conversion alone");
+    convert_tie(regs_target, pon_target, 1'b0, "tie after a PON conversion");
+
+    // A PON conversion out of range is flagged to the scheduler and is not a register error
+    apb_write(header("ERROR_STATUS"), '1);
+    pon_convert('{sec: now.sec + 48'h8000_0000, ns: 30'd5, frac: 32'h0}, lt, error);
+    check(error && lt == '0, "PON conversion out of range");
+    apb_read(header("ERROR_STATUS"), status);
+    check(status == '0, $sformatf("PON conversion error reached ERROR_STATUS %h", status));
   endtask
 
   // Reset in mid-transfer and mid-traffic, then access in the first cycle after it
@@ -1554,9 +2465,13 @@ module hfg_regs_tb;
     end
     traffic_mode = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int counter = 0; counter < 24; counter++) counter_model[port][counter] = 0;
+      for (int counter = 0; counter < NUM_PORT_COUNTERS; counter++)
+      counter_model[port][counter] = 0;
     end
+    pon_late_model = 0;
+    pon_skip_model = 0;
     jumps.delete();
+    command_edges.delete();
 
     // The master still holds its access phase as reset ends
     apb_pwrite = 1'b0;
@@ -1580,7 +2495,8 @@ module hfg_regs_tb;
       end
     end
     expect_read(header("TIME_FREQ"), '0, "frequency word after reset");
-    expect_read(header("CT_LATENCY"), word_t'(header("CT_LATENCY_MIN")), "ct_latency after reset");
+    expect_read(header("CT_LATENCY"), SPEC_CT_LATENCY_RESET, "ct_latency after reset");
+    expect_read(header("PON_STATUS"), '0, "PON status after reset");
     check_counters("after reset");
 
     // A setup phase in the very first cycle after reset
@@ -1619,7 +2535,8 @@ module hfg_regs_tb;
     rst_n    = 1'b0;
     long_run = !$test$plusargs("short");
     for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int counter = 0; counter < 24; counter++) counter_model[port][counter] = 0;
+      for (int counter = 0; counter < NUM_PORT_COUNTERS; counter++)
+      counter_model[port][counter] = 0;
     end
     $display("[regs] start: %0d ports, %0d flows, %0d cells", NUM_PORTS, NUM_FLOWS, NUM_CELLS);
     wait_cycles(5);
@@ -1637,9 +2554,13 @@ module hfg_regs_tb;
     test_tod();
     test_frequency(long_run);
     test_conversion();
+    test_arbiter(1'b0);
+    test_pon();
+    test_windows();
     test_interrupt();
     test_counters(long_run);
     test_reset_in_traffic(model);
+    test_arbiter(1'b1);
 
     wait_cycles(10);
     if (errors == 0) begin
