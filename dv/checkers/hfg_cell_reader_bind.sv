@@ -37,6 +37,7 @@ bind hfg_cell_reader hfg_cell_reader_checker #(
     .deliver_slot             (deliver_slot),
     .slots_reserved           (slots_reserved),
     .slot_full                (slot_full_q),
+    .walk_state               (walk_state_q),
     .walk_push                (walk_push),
     .record_in_ready          (record_in_ready),
     .inflight_in_ready        (inflight_in_ready),

@@ -41,6 +41,7 @@ module hfg_cell_reader_checker
     input logic        [$clog2(REORDER_SLOTS)-1:0] deliver_slot,
     input logic        [  $clog2(REORDER_SLOTS):0] slots_reserved,
     input logic        [        REORDER_SLOTS-1:0] slot_full,
+    input logic        [                      1:0] walk_state,
     input logic                                    walk_push,
     input logic                                    record_in_ready,
     input logic                                    inflight_in_ready,
@@ -184,14 +185,18 @@ module hfg_cell_reader_checker
       end
       if (link_reader_valid) begin
         links_outstanding--;
-        while (link_return_frame < frames_accepted && link_return_index >= cells_of(
-            frame_chunks[link_return_frame%FRAME_DEPTH]
-        )) begin
-          link_return_frame++;
-          link_return_index = 1;
-        end
         frame_cell[link_return_frame%FRAME_DEPTH][link_return_index] = link_reader_next;
         link_return_index++;
+      end
+
+      // Move past frames with no link left to return
+      // This runs every cycle, not only on link data, because a run of single-cell frames takes no
+      // link read and would otherwise leave the pointer on entries that newer frames have reused.
+      while (link_return_frame < frames_accepted && link_return_index >= cells_of(
+          frame_chunks[link_return_frame%FRAME_DEPTH]
+      )) begin
+        link_return_frame++;
+        link_return_index = 1;
       end
 
       // Reserve slots
@@ -349,6 +354,10 @@ module hfg_cell_reader_checker
   assert property (@(posedge clk) disable iff (!rst_n) link_reader_valid |-> links_outstanding > 0)
   else $error("link data with no link read outstanding");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_reader_valid |-> link_return_frame < frames_accepted)
+  else $error("link data with no frame waiting for a link");
+
   // Cells released once, in list order, after all their chunks were read
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_free_valid |-> release_frame < frames_accepted && reader_free_cell == expect_release_cell)
@@ -361,7 +370,9 @@ module hfg_cell_reader_checker
       out_frame == frames_accepted && !reader_free_valid |-> release_frame == frames_accepted)
   else $error("frames delivered but %0d cells not released", frames_accepted - release_frame);
 
-  assert property (@(posedge clk) disable iff (!rst_n) frames_accepted - release_frame < FRAME_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frames_accepted - release_frame < FRAME_DEPTH &&
+      frames_accepted - link_return_frame < FRAME_DEPTH)
   else $error("checker frame table overflow");
 
   // Handshake stability
@@ -390,6 +401,10 @@ module hfg_cell_reader_checker
       reader_free_cell
   ))
   else $error("release withdrawn or changed before it was accepted");
+
+  // Walker state
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(walk_state))
+  else $error("link walker state unknown out of reset");
 
   // Internal queues
   assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> record_in_ready)

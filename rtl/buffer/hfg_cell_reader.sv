@@ -211,7 +211,7 @@ module hfg_cell_reader
     walk_state_d = walk_state_q;
     walk_load = 1'b0;
     walk_push = 1'b0;
-    unique case (walk_state_q)
+    case (walk_state_q)
       WALK_IDLE: begin
         walk_load = request_out_valid;
       end
@@ -238,6 +238,9 @@ module hfg_cell_reader
               WALK_LINK_REQUEST : WALK_CELL;
         end
       end
+      // Only an unknown state lands here, as before the first reset. The checker flags an
+      // unknown state once out of reset.
+      default: walk_state_d = WALK_IDLE;
     endcase
     if (walk_load) walk_state_d = WALK_CELL;
   end
