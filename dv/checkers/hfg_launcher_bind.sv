@@ -24,6 +24,7 @@ bind hfg_launch_port hfg_launcher_checker launcher_checker (
     .go                       (go),
     .retire                   (retire),
     .beat                     (beat),
+    .beat_last                (beat_last),
     .beat_index               (beat_index_q),
     .chunk_valid              (chunk_valid),
     .chunk_pop                (chunk_pop),

@@ -29,6 +29,7 @@ module hfg_launcher_checker
     input logic                         go,
     input logic                         retire,
     input launch_beat_t                 beat,
+    input logic                         beat_last,
     input beat_index_t                  beat_index,
     input logic                         chunk_valid,
     input logic                         chunk_pop,
@@ -75,7 +76,7 @@ module hfg_launcher_checker
       now_previous_q <= '0;
     end else begin
       now_previous_q <= now;
-      if (launch || go) frame_open_q <= !beat.last;
+      if (launch || go) frame_open_q <= !beat_last;
       if (launch || first_accept) first_pending_q <= launch;
       first_presented_q <= launch;
     end
@@ -189,6 +190,11 @@ module hfg_launcher_checker
 
   a_head_held :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid == (held_q > 0));
+
+  // A frame dropped with a bad tail is reported once
+  a_bad_tail_drop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_stats_event.ct_bad_tail_drop |=> !launch_stats_event.ct_bad_tail_drop);
 
   // Requests and the tap
   a_read_stable :

@@ -19,21 +19,27 @@ module hfg_correction
     output corr_t  correction_port_value
 );
 
-  localparam int unsigned HALF_W = CORR_W / 2;
-
-  logic                launched_q;
-  stamp_t              launch_stamp_q;
-  stamp_t              stamp_in;
-  logic                sum_valid_q;
-  logic                sum_ahead_q;
-  stamp_t              sum_q;
-  logic   [  HALF_W:0] low;
-  logic   [HALF_W-1:0] high;
-  logic   [HALF_W-1:0] high_carry;
-  logic                candidate_good_q;
-  corr_t               candidate_q;
-  logic                hold_valid_q;
-  corr_t               hold_q;
+  logic               launched_q;
+  stamp_t             launch_stamp_q;
+  stamp_t             stamp_in;
+  logic               sum_valid_q;
+  logic               sum_ahead_q;
+  stamp_t             sum_q;
+  stamp_t             old_low;
+  stamp_t             stamp_terms_sum;
+  logic   [STAMP_W:0] stamp_terms_carry;
+  // Only the carries out of the stamp width are read from the wide sums.
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t              residence_sum;
+  word_t              low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               low_carry;
+  logic               carry_q;
+  corr_t              candidate;
+  logic               candidate_good_q;
+  corr_t              candidate_q;
+  logic               hold_valid_q;
+  corr_t              hold_q;
 
   // Capture the launch stamp
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,7 +54,7 @@ module hfg_correction
     if (port_correction_launch) launch_stamp_q <= lt_to_stamp(time_correction_lt);
   end
 
-  // Sum the residence time, modulo 2^32 ns
+  // Take the stamp of the launch
   // Before launch the stage assumes a launch in the next cycle, and the second stage keeps
   // the result only if that launch happened.
   assign stamp_in = launched_q ? launch_stamp_q : lt_to_stamp(time_correction_lt_next);
@@ -63,15 +69,29 @@ module hfg_correction
     end
   end
 
+  // Add the residence time, modulo 2^32 ns, to the low bits of the old value
+  // The carry into the upper bits is the carry of stamp, offset and old low bits less the
+  // residence's own wrap at 2^48. The second stage then has only an increment left, so no
+  // wide add follows the queue head.
+  assign old_low = port_correction_old[STAMP_W-1:0];
+  assign stamp_terms_sum = stamp_in ^ port_correction_offset ^ old_low;
+  assign stamp_terms_carry = {
+    (stamp_in & port_correction_offset) | (stamp_in & old_low) | (port_correction_offset & old_low),
+    1'b0
+  };
+  assign residence_sum = prefix_sum(word_t'(stamp_in), word_t'(port_correction_offset), 1'b0);
+  assign low_sum = prefix_sum(word_t'(stamp_terms_sum), word_t'(stamp_terms_carry), 1'b0);
+  assign low_carry = residence_sum[STAMP_W] ? low_sum[STAMP_W+1] : low_sum[STAMP_W];
+
   always_ff @(posedge clk) begin
-    if (port_correction_valid) sum_q <= stamp_in + port_correction_offset;
+    if (port_correction_valid) begin
+      sum_q   <= low_sum[STAMP_W-1:0];
+      carry_q <= low_carry;
+    end
   end
 
-  // Add it to the old value, the upper half by carry select
-  assign low = {1'b0, port_correction_old[HALF_W-1:0]} + {1'b0, sum_q[HALF_W-1:0]};
-  assign high = port_correction_old[CORR_W-1:HALF_W] + HALF_W'(sum_q[STAMP_W-1:HALF_W]);
-  assign high_carry = port_correction_old[CORR_W-1:HALF_W] +
-      HALF_W'(sum_q[STAMP_W-1:HALF_W]) + 1'b1;
+  // Carry into the upper bits
+  assign candidate = {port_correction_old[CORR_W-1:STAMP_W] + (CORR_W - STAMP_W)'(carry_q), sum_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,7 +103,7 @@ module hfg_correction
   end
 
   always_ff @(posedge clk) begin
-    if (sum_valid_q) candidate_q <= {low[HALF_W] ? high_carry : high, low[HALF_W-1:0]};
+    if (sum_valid_q) candidate_q <= candidate;
   end
 
   // Hold the value for the later beats

@@ -19,22 +19,32 @@ module hfg_launch_compare
     output logic compare_port_past
 );
 
-  bt_t               stay_difference;
-  bt_t               move_difference;
-  logic              stay_past_q;
-  logic              stay_near_q;
-  logic              move_past_q;
-  logic              move_near_q;
-  logic              retired_q;
-  logic              past;
-  logic              near;
-  logic [NEAR_W-1:0] fine;
+  typedef logic [NEAR_W-1:0] near_t;
+
+  // Only the booking-time bits of the prefix sums are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t stay_difference;
+  word_t move_difference;
+  word_t fine;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  stay_past_q;
+  logic  stay_near_q;
+  logic  move_past_q;
+  logic  move_near_q;
+  logic  retired_q;
+  logic  past;
+  logic  near;
+  near_t now_low;
+  near_t target_low;
+  bt_t   now_negated;
+  near_t target_negated;
 
   // Order both candidate targets against the next cycle's time, one cycle ahead
   // The full-width compare is registered, so the launch decision only waits for a short
   // compare of the low bits, which is exact while the target is less than 128 ns ahead.
-  assign stay_difference = port_compare_stay - time_compare_bt_next;
-  assign move_difference = port_compare_move - time_compare_bt_next;
+  assign now_negated = ~time_compare_bt_next;
+  assign stay_difference = prefix_sum(word_t'(port_compare_stay), word_t'(now_negated), 1'b1);
+  assign move_difference = prefix_sum(word_t'(port_compare_move), word_t'(now_negated), 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,8 +67,12 @@ module hfg_launch_compare
   assign near = retired_q ? move_near_q : stay_near_q;
 
   // Finish the compare on the low bits
-  assign fine = time_compare_bt_next[NEAR_W-1:0] - port_compare_target[NEAR_W-1:0];
-  assign compare_port_reached = past || (near && !fine[NEAR_W-1] && (!STRICT || fine != '0));
+  assign now_low = time_compare_bt_next[NEAR_W-1:0];
+  assign target_low = port_compare_target[NEAR_W-1:0];
+  assign target_negated = ~target_low;
+  assign fine = prefix_sum(word_t'(now_low), word_t'(target_negated), 1'b1);
+  assign compare_port_reached = past ||
+      (near && !fine[NEAR_W-1] && (!STRICT || now_low != target_low));
   assign compare_port_past = past;
 
 endmodule

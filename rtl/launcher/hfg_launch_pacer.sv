@@ -35,7 +35,14 @@ module hfg_launch_pacer
 
   // Compare LT with a due time rounded up to 2^-24 ns, so the test is never early
   function automatic near_t gap_to(near_t now, pace_t due);
-    return now - due[PACE_W-1-:NEAR_W] - near_t'(due[DROP_W-1:0] != '0);
+    near_t due_negated;
+    due_negated = ~due[PACE_W-1-:NEAR_W];
+    return near_t'(prefix_sum(word_t'(now), word_t'(due_negated), due[DROP_W-1:0] == '0));
+  endfunction
+
+  // Add a step to a due time
+  function automatic pace_t advance(pace_t due, pace_t step);
+    return pace_t'(prefix_sum(word_t'(due), word_t'(step), 1'b0));
   endfunction
 
   // Convert times to 2^-40 ns
@@ -58,11 +65,11 @@ module hfg_launch_pacer
       due_q <= '0;
       due_after_q <= '0;
     end else if (port_pacer_launch) begin
-      due_q <= now_next + beat_time;
-      due_after_q <= now_next + two_beat_time;
+      due_q <= advance(now_next, beat_time);
+      due_after_q <= advance(now_next, two_beat_time);
     end else if (port_pacer_step) begin
-      due_q <= due_q + beat_time;
-      due_after_q <= due_q + two_beat_time;
+      due_q <= advance(due_q, beat_time);
+      due_after_q <= advance(due_q, two_beat_time);
     end else if (lagging) begin
       due_q <= due_q + LAG_LIMIT;
       due_after_q <= due_after_q + LAG_LIMIT;

@@ -62,6 +62,8 @@ package hfg_launch_pkg;
     logic              last;
     logic              fcs_start;
     lane_t             fcs_lane;
+    logic [KEEP_W-1:0] crc_keep;
+    logic [KEEP_W-1:0] fcs_mask;
     logic              stomp;
     logic              corr_here;
     logic [KEEP_W-1:0] corr_mask;
@@ -79,6 +81,15 @@ package hfg_launch_pkg;
     return bytes;
   endfunction
 
+  // Keep up to the highest kept lane, which is the keep itself when it is contiguous
+  function automatic logic [KEEP_W-1:0] keep_fill(logic [KEEP_W-1:0] keep);
+    logic [KEEP_W-1:0] fill;
+    for (int unsigned lane = 0; lane < KEEP_W; lane++) begin
+      fill[lane] = (keep >> lane) != '0;
+    end
+    return fill;
+  endfunction
+
   // Keep of the first bytes of a beat
   function automatic logic [KEEP_W-1:0] keep_first(byte_count_t bytes);
     logic [KEEP_W-1:0] keep;
@@ -91,6 +102,73 @@ package hfg_launch_pkg;
   // Stamp of a local time
   function automatic stamp_t lt_to_stamp(lt_t lt);
     return {lt.ns[TS_NS_W-1:0], lt.frac[FRAC_W-1-:TS_FRAC_W]};
+  endfunction
+
+  // CRC-32 of IEEE 802.3, reflected, least significant bit first
+  localparam int unsigned CRC_W = 32;
+  localparam logic [CRC_W-1:0] CRC_POLYNOMIAL = 32'hEDB8_8320;
+
+  typedef logic [$clog2(CRC_W)-1:0] crc_index_t;
+
+  // Advance the CRC register over the first bytes of a beat, one bit at a time
+  function automatic logic [CRC_W-1:0] crc_advance(logic [CRC_W-1:0] state, logic [BEAT_W-1:0] data,
+                                                   int unsigned bytes);
+    logic [CRC_W-1:0] next;
+    next = state;
+    for (int unsigned index = 0; index < 8 * bytes; index++) begin
+      next = (next >> 1) ^ ((next[0] ^ data[index]) ? CRC_POLYNOMIAL : '0);
+    end
+    return next;
+  endfunction
+
+  // Bits of {data, state} whose XOR is one CRC bit after so many bytes
+  // The launcher computes its CRC from these constant masks, because synthesis turns the
+  // bit-serial form into an XOR chain far deeper than a balanced tree.
+  function automatic logic [BEAT_W+CRC_W-1:0] crc_terms(int unsigned bytes, crc_index_t out_bit);
+    logic [BEAT_W+CRC_W-1:0] terms;
+    logic [BEAT_W+CRC_W-1:0] unit;
+    logic [CRC_W-1:0] next;
+    for (int unsigned term = 0; term < BEAT_W + CRC_W; term++) begin
+      unit = '0;
+      unit[term] = 1'b1;
+      next = crc_advance(unit[CRC_W-1:0], unit[BEAT_W+CRC_W-1:CRC_W], bytes);
+      terms[term] = next[out_bit];
+    end
+    return terms;
+  endfunction
+
+  // Operand of the prefix adder, wide enough for every time sum here
+  localparam int unsigned WORD_W = 64;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Carry into every bit of a sum, by a Kogge-Stone prefix
+  // Sums behind the time ports and the launch decision are built this way, because the adder
+  // that synthesis infers for them misses the clock.
+  function automatic word_t prefix_carries(word_t augend, word_t addend, logic carry_in);
+    word_t generate_bits;
+    word_t propagate_bits;
+    word_t generate_next;
+    word_t propagate_next;
+    generate_bits = augend & addend;
+    propagate_bits = augend ^ addend;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int unsigned span = 1; span < WORD_W; span = span * 2) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int unsigned bit_index = span; bit_index < WORD_W; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index] |
+            (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+        propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return {generate_bits[WORD_W-2:0], carry_in};
+  endfunction
+
+  // Sum by the prefix adder, modulo 2^WORD_W
+  function automatic word_t prefix_sum(word_t augend, word_t addend, logic carry_in);
+    return augend ^ addend ^ prefix_carries(augend, addend, carry_in);
   endfunction
 
 endpackage

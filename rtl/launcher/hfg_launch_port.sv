@@ -134,14 +134,22 @@ module hfg_launch_port
   byte_count_t                       tail_next;
   logic                              bad_here;
   logic                              bad_next;
+  logic            [     KEEP_W-1:0] first_mask;
+  logic            [     KEEP_W-1:0] second_mask;
+  logic            [     KEEP_W-1:0] tail_mask;
+  logic            [     KEEP_W-1:0] mask_here;
+  logic            [     KEEP_W-1:0] mask_next;
   logic                              fcs_start;
   lane_t                             fcs_lane;
+  logic            [     KEEP_W-1:0] crc_keep;
+  logic            [     KEEP_W-1:0] fcs_mask;
   logic                              corr_first;
   logic                              corr_second;
   logic                              corr_needed;
   logic                              corr_valid;
   corr_t                             corr_value;
   launch_beat_t                      beat;
+  logic                              beat_last;
   frame_len_t                        beat_bytes_before;
 
   // Output stage
@@ -329,35 +337,57 @@ module hfg_launch_port
   assign first_bytes = keep_bytes(first.keep);
   assign second_bytes = keep_bytes(second.keep);
 
+  // Take the lengths also as lane masks, which the output stage needs without a decode
+  assign first_mask = keep_fill(first.keep);
+  assign second_mask = keep_fill(second.keep);
+  assign tail_mask = keep_first(head.tail_bytes);
+
   // Find where the frame ends, cut at its booked length
   always_comb begin
     if (head.cut_through) begin
       end_here  = at_last_beat || first.last;
-      over_here = at_last_beat && !(first.last && first_bytes <= head.tail_bytes);
+      over_here = at_last_beat && !(first.last && (first_mask & ~tail_mask) == '0);
       tail_here = over_here ? head.tail_bytes : first_bytes;
+      mask_here = over_here ? tail_mask : first_mask;
       bad_here  = over_here || (first.last && first.fcs_error);
       end_next  = second_valid && (before_last_beat || second.last);
-      over_next = before_last_beat && !(second.last && second_bytes <= head.tail_bytes);
+      over_next = before_last_beat && !(second.last && (second_mask & ~tail_mask) == '0);
       tail_next = over_next ? head.tail_bytes : second_bytes;
+      mask_next = over_next ? tail_mask : second_mask;
       bad_next  = over_next || (second.last && second.fcs_error);
     end else begin
       end_here  = at_last_beat;
       over_here = 1'b0;
       tail_here = head.tail_bytes;
+      mask_here = tail_mask;
       bad_here  = 1'b0;
       end_next  = before_last_beat;
       over_next = 1'b0;
       tail_next = head.tail_bytes;
+      mask_next = tail_mask;
       bad_next  = 1'b0;
     end
   end
 
   // The FCS starts in this beat when the frame ends here with four bytes or more, or ends in
   // the next beat with three bytes or fewer
-  assign fcs_start = end_here ? tail_here >= byte_count_t'(FCS_BYTES) :
-      end_next && tail_next < byte_count_t'(FCS_BYTES);
+  assign fcs_start = end_here ? mask_here[FCS_BYTES-1] : end_next && !mask_next[FCS_BYTES-1];
   assign fcs_lane = end_here ? lane_t'(tail_here - byte_count_t'(FCS_BYTES)) :
       lane_t'(tail_next + byte_count_t'(FCS_BYTES));
+
+  // Mark the lanes ahead of the FCS and the lanes that carry it
+  always_comb begin
+    if (fcs_start && end_here) begin
+      crc_keep = mask_here >> FCS_BYTES;
+      fcs_mask = mask_here & ~(mask_here >> FCS_BYTES);
+    end else if (fcs_start) begin
+      crc_keep = (mask_next << FCS_BYTES) | KEEP_W'((1 << FCS_BYTES) - 1);
+      fcs_mask = ~((mask_next << FCS_BYTES) | KEEP_W'((1 << FCS_BYTES) - 1));
+    end else begin
+      crc_keep = end_here ? '0 : '1;
+      fcs_mask = end_here ? mask_here : '0;
+    end
+  end
 
   // Mark the correctionField lanes
   assign corr_first = head.ptp_event && beat_index_q == beat_index_t'(head.corr_beat);
@@ -414,11 +444,13 @@ module hfg_launch_port
 
   always_comb begin
     beat.data = head.cut_through ? first.data : stored_data;
-    beat.keep = end_here ? keep_first(tail_here) : '1;
+    beat.keep = end_here ? mask_here : '1;
     beat.first = frame_state_q == FRAME_WAIT;
     beat.last = end_here;
     beat.fcs_start = fcs_start;
     beat.fcs_lane = fcs_lane;
+    beat.crc_keep = crc_keep;
+    beat.fcs_mask = fcs_mask;
     beat.stomp = head.cut_through &&
         (head_fault || (end_here ? bad_here : (fcs_start && bad_next)));
     beat.corr_here = corr_needed && corr_valid;
@@ -426,26 +458,15 @@ module hfg_launch_port
         keep_first(byte_count_t'(head.corr_lane));
     beat.corr_lane = head.corr_lane;
     beat.bytes = head.cut_through ? beat_bytes_before + frame_len_t'(tail_here) : head.length;
-    if (go_dry) begin
-      beat.keep = '1;
-      beat.last = 1'b1;
-      beat.fcs_start = 1'b1;
-      beat.fcs_lane = lane_t'(BEAT_BYTES - FCS_BYTES);
-      beat.stomp = 1'b1;
-      beat.bytes = beat_bytes_before + frame_len_t'(BEAT_BYTES);
-    end else if (go_empty) begin
-      beat.data = '0;
-      beat.keep = keep_first(byte_count_t'(FCS_BYTES));
-      beat.last = 1'b1;
-      beat.fcs_start = 1'b1;
-      beat.fcs_lane = '0;
-      beat.stomp = 1'b1;
-      beat.bytes = beat_bytes_before + frame_len_t'(FCS_BYTES);
-    end
+    if (go_dry) beat.bytes = beat_bytes_before + frame_len_t'(BEAT_BYTES);
+    else if (go_empty) beat.bytes = beat_bytes_before + frame_len_t'(FCS_BYTES);
   end
 
+  // A dry or empty tap ends the frame in this beat, which the output stage shapes
+  assign beat_last = beat.last || go_dry || go_empty;
+
   // Consume chunks and tap beats
-  assign frame_end = load && beat.last;
+  assign frame_end = load && beat_last;
   assign drain_after = head.cut_through && (go_dry || go_empty || (over_here && !first.last));
   assign window_pop = (head.cut_through && load && !go_empty) ||
       (frame_state_q == FRAME_DRAIN_TAP && !tap_on_head);
@@ -526,6 +547,8 @@ module hfg_launch_port
       .rst_n                    (rst_n),
       .port_insert_load         (load),
       .port_insert_beat         (beat),
+      .port_insert_dry          (go_dry),
+      .port_insert_empty        (go_empty),
       .correction_insert_value  (corr_value),
       .insert_port_free         (out_free),
       .insert_port_first_waiting(out_first_waiting),
@@ -558,6 +581,8 @@ module hfg_launch_port
     event_d.late_launch = (out_first_accept && late_q) ||
         (frame_state_q == FRAME_WAIT && head_valid && !ct_drop && guard_drop && start_past);
     event_d.late_drop = frame_state_q == FRAME_WAIT && head_valid && !ct_drop && guard_drop;
+    event_d.ct_bad_tail_drop = frame_state_q == FRAME_WAIT && head_valid && ct_drop &&
+        head_tail_bad;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -40,6 +40,14 @@ module hfg_launch_queue
   localparam int unsigned PORT_CODES = 1 << PORT_W;
 
   slot_t        [QUEUE_DEPTH-1:0] slot_q;
+  slot_t                          head_slot_q;
+  slot_t                          head_next;
+  logic                           head_load;
+  stamp_t                         egress_term;
+  stamp_t                         ingress_term;
+  stamp_t                         sfd_term;
+  stamp_t                         offset_sum;
+  stamp_t                         offset_carry;
   logic         [QUEUE_DEPTH-1:0] read_done_q;
   logic         [QUEUE_DEPTH-1:0] attach_done_q;
   slot_index_t                    head_q;
@@ -87,11 +95,17 @@ module hfg_launch_queue
     intake_slot.tail_bytes = byte_count_t'(lane_t'(booker_queue_departure.length - 1'b1)) + 1'b1;
     intake_slot.start = booker_queue_departure.start;
     intake_slot.guard_limit = booker_queue_departure.guard_limit;
-    intake_slot.offset = stamp_t'(regs_queue_egress_latency) +
-        stamp_t'(ingress_latency[booker_queue_departure.ingress]) -
-        stamp_t'(booker_queue_departure.sfd);
+    intake_slot.offset = stamp_t'(prefix_sum(word_t'(offset_sum), word_t'(offset_carry), 1'b1));
     intake_slot.correction = booker_queue_departure.correction;
   end
+
+  // Reduce the three offset terms to two, so one prefix add finishes them
+  assign egress_term = stamp_t'(regs_queue_egress_latency);
+  assign ingress_term = stamp_t'(ingress_latency[booker_queue_departure.ingress]);
+  assign sfd_term = ~stamp_t'(booker_queue_departure.sfd);
+  assign offset_sum = egress_term ^ ingress_term ^ sfd_term;
+  assign offset_carry = ((egress_term & ingress_term) | (egress_term & sfd_term) |
+      (ingress_term & sfd_term)) << 1;
 
   // Store slots
   always_ff @(posedge clk) begin
@@ -113,16 +127,29 @@ module hfg_launch_queue
     end
   end
 
-  // Show the head
+  // Copy the head slot into a register whenever the head moves or an empty queue fills
+  // The launch decision and the correction then start from flops and not from the slot
+  // multiplexer behind the head pointer. The copy always equals slot_q[head_q].
   assign after_head = head_q + 1'b1;
+  assign head_load = port_queue_retire || (intake && count_q == '0);
+  assign head_next = (count_q == '0 || (count_q == queue_count_t'(1) && intake)) ? intake_slot :
+      slot_q[after_head];
+
+  // The copy is reset only so that synthesis may duplicate its widely read bits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_slot_q <= '0;
+    else if (head_load) head_slot_q <= head_next;
+  end
+
+  // Show the head
   assign queue_port_head_valid = count_q != '0;
   assign queue_port_head_index = head_q;
-  assign queue_port_head = slot_q[head_q];
+  assign queue_port_head = head_slot_q;
   assign queue_port_head_attached = attach_done_q[head_q];
 
   // Offer the next cycle's head, which is the arriving departure when the queue is empty
-  assign queue_port_stay_start = (count_q != '0) ? slot_q[head_q].start : intake_slot.start;
-  assign queue_port_stay_guard = (count_q != '0) ? slot_q[head_q].guard_limit :
+  assign queue_port_stay_start = (count_q != '0) ? head_slot_q.start : intake_slot.start;
+  assign queue_port_stay_guard = (count_q != '0) ? head_slot_q.guard_limit :
       intake_slot.guard_limit;
   assign queue_port_move_start = (count_q > queue_count_t'(1)) ? slot_q[after_head].start :
       intake_slot.start;

@@ -100,6 +100,9 @@ module hfg_launcher_tb;
     int                fault_after;
     int                hiccup_beat;
     int                hiccup_cycles;
+    int                stall_beat;
+    int                stall_cycles;
+    bit                bad_tail_drop;
   endclass
 
   case_c cases[$];
@@ -299,8 +302,13 @@ module hfg_launcher_tb;
   bit tx_waiting = 0;
   byte unsigned rx_bytes[$];
   longint present_cycle[$];
+  longint accept_cycle[$];
   longint accept_first;
-  int tx_frames = 0, tx_stomps = 0, late_launches = 0, late_drops = 0;
+  int tx_frames = 0, tx_stomps = 0, late_launches = 0, late_drops = 0, bad_tail_drops = 0;
+  int exp_bad_tail_drops = 0;
+  int stall_beat = -1;
+  int stall_cycles = 0;
+  int stall_left = 0;
   longint last_present = 0;
   bit previous_cut = 0;
   int back_to_back = 0, cut_after_cut = 0;
@@ -382,6 +390,24 @@ module hfg_launcher_tb;
         end
       end
     end
+    // after a MAC stall the overdue beat behind the held one follows at once, and the rest keep
+    // at least the line rate (a gap of two cycles at most), as the tap holds them all by then
+    if (c.stall_cycles > 0) begin
+      int held;
+      held = c.stall_beat + 1;
+      if (accept_cycle[held] - accept_cycle[held-1] < longint'(c.stall_cycles)) begin
+        $error("case %0d %s: the MAC stall did not hold beat %0d", c.id, c.name, held);
+        errors++;
+      end
+      for (int b = held + 1; b < present_cycle.size(); b++) begin
+        if (present_cycle[b] - accept_cycle[b-1] > (b == held + 1 ? 1 : 2)) begin
+          $error("case %0d %s: beat %0d presented %0d cycles after beat %0d was taken", c.id,
+                 c.name, b, present_cycle[b] - accept_cycle[b-1], b - 1);
+          errors++;
+          break;
+        end
+      end
+    end
     if (present_cycle[0] == last_present + 1) begin
       back_to_back++;
       if (c.dep.cut_through && previous_cut) cut_after_cut++;
@@ -402,26 +428,40 @@ module hfg_launcher_tb;
         if (!tx_waiting) present_cycle.push_back(cycle);
         if (tx_tready[P]) begin
           if (rx_bytes.size() == 0) accept_first = cycle;
+          accept_cycle.push_back(cycle);
           for (int k = 0; k < 8; k++) if (tx_tkeep[P][k]) rx_bytes.push_back(tx_tdata[P][8*k+:8]);
+          // stall the MAC once, after the armed beat of a frame
+          if (accept_cycle.size() == stall_beat + 1 && !tx_tlast[P]) begin
+            stall_left = stall_cycles;
+            stall_beat = -1;
+          end
           if (tx_tlast[P]) begin
             check_frame();
             rx_bytes.delete();
             present_cycle.delete();
+            accept_cycle.delete();
           end
         end
       end
       tx_waiting = tx_tvalid[P] && !tx_tready[P];
       tx_tready <= '1;
       tx_tready[P] <= ($urandom % 100) < tx_ready_percent;
+      if (stall_left > 0) begin
+        tx_tready[P] <= 1'b0;
+        stall_left--;
+      end
       if (stats_event[P].tx_frame) tx_frames++;
       if (stats_event[P].stomp) tx_stomps++;
       if (stats_event[P].late_launch) late_launches++;
       if (stats_event[P].late_drop) late_drops++;
+      if (stats_event[P].ct_bad_tail_drop) bad_tail_drops++;
     end
   end
 
   // ---------------------------------------------------------------- stimulus
   int jit_lead = 0;
+  // MAC stalls in cycles: the lag passes 64 ns, 128 ns and several times 256 ns
+  localparam int STALLS[4] = '{40, 80, 300, 1100};
   int random_frames = 60;
   int next_id = 0;
   int next_cell = 0;
@@ -436,6 +476,7 @@ module hfg_launcher_tb;
     c.name = name;
     c.fault_after = -1;
     c.hiccup_beat = 1 << 20;
+    c.stall_beat = -1;
     c.ingress_num = 2560;
     c.ingress_den = 2353;
     c.corr_offset = 0;
@@ -614,6 +655,8 @@ module hfg_launcher_tb;
     c.fcs_error = 1;
     c.dropped = 1;
     c.discard_expected = 1;
+    c.bad_tail_drop = 1;
+    exp_bad_tail_drops++;
     c.arrival = cycle - 80;
     c.dep.cut_through = 1'b1;
     c.dep.length = 1518;
@@ -742,6 +785,20 @@ module hfg_launcher_tb;
     push_stored(make_frame("mixed stored after", 90, 0), 700.0);
     wait_idle();
 
+    // A due time that lags LT by 64 ns or more moves up by 64 ns in the pacer, so its compare
+    // modulo 256 ns never takes an overdue beat for a future one.
+    $display("[%0d] MAC stalls inside cut-through frames", cycle);
+    foreach (STALLS[i]) begin
+      c = make_frame($sformatf("cut-through 1518 bytes, MAC stall of %0d cycles", STALLS[i]), 1518,
+                     (i % 2 == 0) ? 1 : -1);
+      c.stall_beat = 20;
+      c.stall_cycles = STALLS[i];
+      stall_beat = c.stall_beat;
+      stall_cycles = c.stall_cycles;
+      push_cut(c, 1518);
+      wait_idle();
+    end
+
     $display("[%0d] random bookings back to back", cycle);
     begin
       bt_t next_free;
@@ -783,6 +840,10 @@ module hfg_launcher_tb;
     end
     if (late_drops != exp_late_drops) begin
       $error("%0d late drop events, expected %0d", late_drops, exp_late_drops);
+      errors++;
+    end
+    if (bad_tail_drops != exp_bad_tail_drops) begin
+      $error("%0d bad-tail drop events, expected %0d", bad_tail_drops, exp_bad_tail_drops);
       errors++;
     end
     if (tx_frames != checked) begin
