@@ -4,7 +4,6 @@ rtl/common/hfg_reset_sync.sv
 rtl/common/hfg_ram_sp.sv
 rtl/common/hfg_ram_1r1w.sv
 rtl/common/hfg_fifo.sv
-rtl/common/hfg_crc32.sv
 rtl/pon/hfg_pon_pkg.sv
 rtl/pon/hfg_pon_commit.sv
 rtl/pon/hfg_pon_table.sv
