@@ -1181,7 +1181,7 @@ Time base registers
    * - 0x0100
      - ``TIME_INCR_FRAC``
      - RW
-     - 0x5A5A_5A58
+     - 0x5A5A_5A5A
      - nominal increment fraction (2^-32 ns), staged
    * - 0x0104
      - ``TIME_INCR_NS``
@@ -1201,7 +1201,7 @@ Time base registers
    * - 0x0110
      - ``TIME_INCR_EFF_LO``
      - RO
-     - 0x5A5A_5800
+     - 0x5A5A_5A00
      - effective increment [31:0] (2^-40 ns)
    * - 0x0114
      - ``TIME_INCR_EFF_HI``
