@@ -18,3 +18,16 @@ elab-%:
 	@if grep -qE '^(Warning|Error)' $(OUT)/elab/$*.log; then \
 	  echo "elab $*: findings, see $(OUT)/elab/$*.log" >&2; exit 1; fi
 	@echo "elab $*: no findings"
+
+# Synthesis of the build's top, or of the module that UNIT names
+SYNTH_TOP := $(or $(UNIT),$(TOP))
+
+synth:
+	tools/synth.sh $(if $(UNIT),--unit) $(SYNTH_TOP) $(BUILD) $(OUT)/synth/$(BUILD)/$(SYNTH_TOP)
+
+# Layout of one unit at a reduced size, outside CI
+PNR_UNIT ?= hfg_booker
+PNR_BUILD ?= formal
+
+pnr:
+	tools/pnr.sh $(PNR_UNIT) $(PNR_BUILD) $(OUT)/pnr/$(PNR_BUILD)/$(PNR_UNIT)
