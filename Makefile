@@ -7,6 +7,8 @@ SHELL := bash
 BUILD ?= large
 BUILDS := $(if $(filter command line,$(origin BUILD)),$(BUILD),large small)
 TOP := hfg_top
+# Synthesis takes one unit alone when UNIT names its module
+UNIT ?=
 TESTS ?=
 JOBS ?= $(shell nproc)
 OUT ?= build
@@ -16,7 +18,7 @@ PYTHON := $(VENV)/bin/python
 
 include tools/flow.mk
 
-.PHONY: lint lists test elab mutants synth clean
+.PHONY: lint lists test elab mutants synth pnr formal formal-faults clean
 
 lint: lists $(addprefix lint-,$(BUILDS))
 
@@ -35,9 +37,12 @@ test: $(VENV)/ready
 mutants: $(VENV)/ready
 	$(PYTHON) dv/mutants/run.py --simulator $(SIM) --jobs $(JOBS) --out $(OUT)
 
-synth:
-	@echo "synth: synthesis is not set up yet, there are no constraints in syn/" >&2
-	@exit 1
+# Proofs at the formal build size; formal-faults shows that each proof can fail
+formal:
+	python3 formal/run.py --out $(OUT)/formal --jobs $(JOBS)
+
+formal-faults:
+	python3 formal/run.py --faults --out $(OUT)/formal --jobs $(JOBS)
 
 # Python for stimulus and scripts
 $(VENV)/ready:

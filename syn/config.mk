@@ -1,0 +1,31 @@
+# Layout settings for the OpenROAD flow
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Design
+export PLATFORM = asap7
+export DESIGN_NAME ?= hfg_booker
+export SDC_FILE = $(SYN_DIR)constraints.sdc
+
+# Slow corner for the build, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros that the RAM wrappers can choose
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+  fakeram7_128x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros are abstracts with no layout of their own
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Sign-off figures after the final report
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
