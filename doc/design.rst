@@ -49,7 +49,7 @@ Units
      - queues in flops
    * - time base
      - ``hfg_time_base``
-     - LT, ToD, increment, scaled byte times, load, step, conversion
+     - LT, ToD, increment, scaled byte times, load, step, conversion and its arbiter
      - counters in flops
    * - PON burst scheduler
      - ``hfg_pon_sched``
@@ -57,7 +57,8 @@ Units
      - patterns in flops
    * - registers and statistics
      - ``hfg_regs``, ``hfg_stats``
-     - APB slave, configuration, flow commits, time commands, counters, sticky errors
+     - APB slave, configuration, flow, window and PON commits, time commands, counters, sticky
+       errors
      - counters in flops
 
 Every RAM sits behind ``hfg_ram_sp``, the one-port wrapper that keeps arrays of up to 4,096 bits
@@ -122,9 +123,25 @@ What passes between units
      - every unit
      - configuration (``config_t``), flow commit, time commands
      - quasi-static, commits and commands as one-cycle pulses
+   * - registers
+     - booker
+     - window entry write (``window_write_t``), window commit (``window_commit_t``)
+     - one-cycle pulses at least two cycles apart, base time already in booking time
+   * - booker
+     - registers
+     - admin table pending, one bit per port
+     - every cycle
+   * - registers
+     - PON scheduler
+     - staged pattern and lead, commit pulse
+     - the pattern every cycle, the commit only while the scheduler is ready
+   * - registers, PON scheduler
+     - time base
+     - ToD to convert
+     - valid and ready through the conversion arbiter, one result pulse per request
    * - every unit
      - statistics
-     - event records per port
+     - event records per port, PON late and skip pulses
      - one-cycle pulses
 
 The classifier and the cell buffer both number the frames of each ingress port from reset
@@ -357,11 +374,15 @@ the head of the calendar's queue in cycle ``v`` can launch in cycle ``v + 2``, w
 three-cycle set-up rule covers.
 
 The start compare runs a cycle ahead. The full-width order of the head's start and the next
-departure's start against the next cycle's LT is registered, so the launch decision waits only for
-a short compare of the low bits, which is exact while the target is less than 128 ns ahead. The
-pacer keeps the due times of the next two beats at 2^-40 ns, rounds them up to 2^-24 ns and tests
-them against the next cycle's LT in the same way. The port buffers four stored chunks and a window
-of four tap beats, of which it presents the two oldest, with the newest straight from the tap.
+departure's start against the next cycle's LT is registered, so the launch decision waits only for a
+short compare of the low bits, which is exact while the target is less than 128 ns ahead. The guard
+compare counts a limit as past only while it lies less than a quarter of the booking time range
+behind LT. An open limit (start + 2^51 - 1) lies just under half a range after its start, so a plain
+wrap-aware compare against an LT still before the start would take it for a past limit and drop the
+frame. The pacer keeps the due times of the next two beats at 2^-40 ns, rounds them up to 2^-24 ns
+and tests them against the next cycle's LT in the same way. The port buffers four stored chunks and
+a window of four tap beats, of which it presents the two oldest, with the newest straight from the
+tap.
 
 The correction runs in two stages. The first sums the residence time as if the launch came in the
 next cycle, and the second keeps that sum only if the launch happened. The sum is added to the old
@@ -369,34 +390,50 @@ value, the upper half by carry select, and held for the beats that carry the fie
 writes the correctionField into its lanes, runs the CRC over the bytes ahead of the FCS, places the
 FCS least significant byte first, inverts it for a stomp and holds the beat until the MAC takes it.
 The frame state moves through wait, send, drain-stored (a dropped stored frame is still read, so
-its cells are released) and drain-tap.
+its cells are released) and drain-tap. A cut-through frame whose tap reports a bad tail or a fault
+while the frame waits is dropped from the wait state, and a drop for a bad tail is reported as
+``ct_bad_tail_drop`` on the egress port. The mode selector does not count these frames.
 
 Time base
 ---------
 
 LT is kept in an 88-bit lead counter (48 nanosecond bits and 40 fraction bits) split into a 44-bit
-low part, which holds the whole increment, and a 44-bit high part. In every cycle the low part adds
-the increment and registers its carry, and the high part adds the carry registered a cycle earlier.
-The high part and the low part of the previous cycle together hold the exact value, so no output
-waits on a long carry. The lead value runs three cycles ahead of ``time_lt``. Two register stages
-delay it to ``time_lt_next`` and one more to ``time_lt``, so the booker reads LT three cycles ahead
-(``time_bt_setup``) straight from the lead counter. At reset the delay stages and the lead counter
-are preloaded, so LT advances by the reset increment from the first cycle.
+low part, which holds the whole increment, and a 44-bit high part. The low part adds in two 22-bit
+segments. In every cycle the lower segment adds the low half of the increment and registers its
+carry, the upper segment adds the high half of the previous cycle's increment and that carry and
+registers its own, and the high part adds that carry. Each part is a cycle behind the one below it,
+so the high part, the upper segment of the previous cycle and the lower segment of two cycles before
+together hold the exact value, and no add is longer than 22 bits. The lead value runs three cycles
+ahead of ``time_lt``. Two register stages delay it to ``time_lt_next`` and one more to ``time_lt``,
+so the booker reads LT three cycles ahead (``time_bt_setup``) straight from the lead counter. At
+reset the delay stages and the lead counter are preloaded, so LT advances by the reset increment
+from the first cycle.
 
-The ToD uses the same split. Because 10^9 is a multiple of 16, a second ends exactly when the high
-nanosecond count reaches 62,500,000, and the low part is not touched by the rollover. The high part
-forms three candidates in parallel (with the carry added, with one second subtracted and with one
-second added) and selects the one inside the second together with the matching seconds. A load pulse
-in cycle ``p`` shows in ``time_tod`` in cycle ``p + 2``. A step adds the increment and the low 44
-bits of the step to the low part in cycle ``p + 1`` and the upper bits with the carry in cycle ``p +
-2``, and shows in cycle ``p + 3``. The step range of less than 10^9 - 16 ns keeps the correction to
-one second.
+The ToD uses the same segments, with its seconds one stage above the nanoseconds. Because 10^9 is a
+multiple of 16, a second ends exactly when the upper nanosecond count reaches 62,500,000, and the
+low part is not touched by the rollover. The nanosecond part forms three candidates in parallel
+(with the carry added, with one second subtracted and with one second added), selects the one
+inside the second and registers the matching change of the seconds, which the seconds take a cycle
+later. No rollover select therefore reaches the 48-bit seconds add. A load pulse in cycle ``p``
+shows in ``time_tod`` in cycle ``p + 4``. A step adds the low 22 bits of the step with the
+increment in cycle ``p + 1``, the next 22 bits in ``p + 2`` and the upper bits with the carry in
+``p + 3``, the seconds take the correction in ``p + 4``, and the stepped time shows in cycle
+``p + 5``. The step range of less than 10^9 - 16 ns keeps the correction to one second.
 
 One shared multiplier computes the effective increment, every port's scaled byte time and the
-seconds term of a conversion. It takes radix-16 digits of its 32-bit operand over eight cycles and
-needs 11 cycles from issue to result. Pending jobs are served round-robin. The converter samples
-LT and ToD of one cycle, has the multiplier form the seconds difference times 10^9 and adds the
-rest.
+seconds term of a conversion. It adds the copies selected by one radix-16 digit of the frequency
+word to a carry-save pair in each of eight cycles, resolves the 84-bit pair in three 28-bit chunks
+with a registered carry and needs 13 cycles from issue to result. Pending jobs are served
+round-robin. A new increment reaches the step from ``time_lt`` to ``time_lt_next`` within seven
+cycles of its result. The converter samples LT and ToD of one cycle, has the multiplier form the
+seconds difference times 10^9 and adds the rest. It answers 19 cycles after it takes a request,
+plus up to 13 cycles for every multiplier job served before its own.
+
+``hfg_time_convert_arbiter`` shares the converter between ``hfg_regs`` and ``hfg_pon_sched``. It
+offers ready to one requester at a time and only while the converter is idle, gives a tie to the
+requester that was not served last (the register block on the first tie after reset) and returns
+the result pulse only to the requester it accepted. The two ready outputs depend on the other
+requester's valid, and they are the only time base outputs that are not registered.
 
 PON burst scheduler
 -------------------
@@ -408,7 +445,8 @@ is a one-hot AND-OR of registered bits followed by the field multiplexer. Only o
 per cycle. The advance adds the period over two cycles (fraction and low nanoseconds, then the carry
 into the upper bits), and a commit write waits for a cycle without an advance write. Selected
 requests pass a two-entry wait queue, whose registered ready keeps the OLT's ready off the
-selection path, and then the request register on the interface.
+selection path, and then the request register on the interface. For an enabled pattern the commit
+converts the base time through the scheduler's side of the conversion arbiter before the write.
 
 Registers and statistics
 ------------------------
@@ -419,12 +457,21 @@ cycle, and command and commit pulses come in the cycle after, together with PREA
 goes on to ``hfg_stats``, which selects the counter and its pending carry in one cycle, resolves the
 carry and returns the low word in the next, and latches the high word for a later HI read.
 
+``hfg_regs_time``, ``hfg_regs_pon`` and ``hfg_regs_window`` hold the time, PON and window registers
+and share the APB pipeline of ``hfg_regs``. A commit that its unit cannot take yet holds the execute
+cycle, and PREADY with it. A flow commit waits until eight cycles have passed since the previous
+flow write, because the classifier takes one commit per eight cycles and has no ready. A PON commit
+is passed on in the first cycle, from the execute cycle on, in which the scheduler is ready, and
+PREADY follows a cycle later. A window commit first lets a software conversion that waits or runs
+finish, then converts its base time through the register block's side of the conversion arbiter,
+and reaches the booker in the cycle of PREADY with the base truncated to booking time.
+
 Each counter adds its events in a low part of 16 bits (24 bits for byte counters) and carries into
-the high part one cycle later, so no add is longer than the low part. The 216 counters of the large
-build (10,872 bits with their carries) are flops, because several counters of one port advance in
-the same cycle and a one-port RAM could not take them. The error pulses of all ports are ORed into
-the sticky error bits, where an event wins over a clear in the same cycle, and ``irq`` is
-registered from the enabled bits.
+the high part one cycle later, so no add is longer than the low part. The 216 port counters and the
+two PON counters of the large build (10,970 bits with their carries) are flops, because several
+counters of one port advance in the same cycle and a one-port RAM could not take them. The error
+pulses of all ports are ORed into the sticky error bits, where an event wins over a clear in the
+same cycle, and ``irq`` is registered from the enabled bits.
 
 Reset
 -----

@@ -259,9 +259,9 @@ up, and saturated at 2^44 - 1. ``F`` = 219,902,326 is +200 ppm. The rounding err
 more than 10^11 cycles. ``TIME_INCR_EFF_LO`` and ``TIME_INCR_EFF_HI`` show ``I``.
 
 A write of ``TIME_INCR_NS`` or ``TIME_FREQ`` starts a recomputation on a shared multiplier, which
-needs 11 cycles per job. A write of ``TIME_FREQ`` also recomputes every scaled byte time, so its
-last result is ready at most 11 x (N + 2) + 2 cycles after the write. The new increment reaches LT
-within six cycles of its result, and the ToD takes it in the same cycle as LT. Until then LT
+needs 13 cycles per job. A write of ``TIME_FREQ`` also recomputes every scaled byte time, so its
+last result is ready at most 13 x (N + 2) + 2 cycles after the write. The new increment reaches LT
+within seven cycles of its result, and the ToD takes it in the same cycle as LT. Until then LT
 advances by the previous increment. ``TIME_STATUS.UPDATE_BUSY`` stays set until every job is done.
 A write that arrives while its own job runs queues the job again, so the last written value always
 wins.
@@ -287,7 +287,7 @@ The ToD nanoseconds roll over into the seconds at 10^9, and the seconds wrap at 
 replaces the ToD with the ``TOD_LOAD`` registers, and a step adds the signed value
 ``TOD_STEP_NS + TOD_STEP_FRAC x 2^-32`` ns. A step crosses second boundaries in both directions.
 If the ``TIME_COMMAND`` write has its PREADY in cycle ``p``, the loaded ToD is in effect from
-cycle ``p + 2`` and the stepped ToD from cycle ``p + 3``. Neither changes LT, so a residence time
+cycle ``p + 4`` and the stepped ToD from cycle ``p + 5``. Neither changes LT, so a residence time
 that spans a step is still exact and booked departures keep their LT.
 
 Snapshot and conversion
@@ -305,9 +305,17 @@ ToD of one cycle (``L`` and ``T``) and returns
 modulo 2^48 ns, exact at 2^-32 ns, in the ``CONV_LT`` registers. The seconds difference
 ``X.sec - T.sec`` must fit a signed 32-bit number. Otherwise ``TIME_STATUS.CONVERT_ERROR`` and the
 sticky error ``CONVERT_RANGE`` are set and the result is zero. ``TIME_STATUS.CONVERT_DONE`` is set
-17 cycles after the converter takes the request, plus up to 11 cycles for every multiplier job
+19 cycles after the converter takes the request, plus up to 13 cycles for every multiplier job
 served before it. A load or step between the sample and the use of the result moves ToD against
 LT, so convert base times after a step.
+
+The same converter turns the base times of window commits and PON patterns into LT, one request
+at a time. The register block, with its software conversions and window commits, and the PON
+scheduler ask through an arbiter. A requester that asks alone is served as soon as the converter is
+idle. When both ask in the same cycle, the one that was not served by the previous conversion goes
+first, and the first tie after reset goes to the register block. A request therefore waits for at
+most one conversion of the other requester. Only conversions of the register block set the sticky
+error ``CONVERT_RANGE``, and a PON base time out of range refuses its commit.
 
 Frame path
 ----------
@@ -460,8 +468,9 @@ descriptor without a hit, so it is dropped and counted in ``LOOKUP_MISS``.
 A ``FLOW_COMMIT`` write replaces one entry in one step, so a lookup sees either the whole old entry
 or the whole new one, rate bit included, never a mix. If the PREADY of the ``FLOW_COMMIT`` write is
 in cycle ``p``, lookups whose slot is in cycle ``p + 6`` or earlier see the old entry and lookups
-whose slot is in cycle ``p + 7`` or later see the new one. Two ``FLOW_COMMIT`` writes must be at
-least 8 cycles apart, which holds whenever another register access lies between them.
+whose slot is in cycle ``p + 7`` or later see the new one. The classifier takes one commit per 8
+cycles and has no ready, so the register block keeps commits that far apart with wait states (see
+APB behavior).
 
 Rate bit
 ~~~~~~~~
@@ -571,10 +580,10 @@ counted once in ``TAP_FAULT`` of the ingress port.
 A cut-through frame with the FCS error flag on its last beat is dropped before launch if the last
 beat was accepted four or more cycles before the launch cycle. Its booking then stays idle. If the
 last beat is accepted at or after the launch cycle, the frame is stomped. In between, either
-outcome is allowed. ``CT_BAD_TAIL_DROP`` of the ingress counts every cut-through frame with the FCS
-error flag whose last beat was accepted in a cycle whose LT is before the departure, so a frame in
-the in-between cycles can be counted there and stomped as well. A cut-through frame whose tap
-faulted before its launch is dropped in the same way and counted in ``TAP_FAULT``.
+outcome is allowed. Each such drop is counted once in ``CT_BAD_TAIL_DROP`` of the egress port,
+and a stomped frame is counted in ``STOMP`` only. A cut-through frame whose tap faulted before its
+launch is dropped in the same way and counted in ``TAP_FAULT`` of the ingress port, and also in
+``CT_BAD_TAIL_DROP`` if its bad tail is known by then.
 
 A cut-through frame must be at least 14 bytes long, which every frame with a complete flow key is.
 A cut-through runt with a good FCS is sent as received.
@@ -670,10 +679,10 @@ of its class is pending, so frames of one flow never overtake each other.
      - ns
      - Register (2^-16 ns)
    * - minimum, 22 increments at +200 ppm, rounded up
-     - 51.7751
+     - 51.77507
      - 0x0033_C66B
    * - reset value, 23 increments at -200 ppm, rounded down
-     - 54.1068
+     - 54.10681
      - 0x0036_1B58
 
 Queues
@@ -717,13 +726,14 @@ no window test. A table must keep these rules, which the block does not check:
 * every window starts at least 10 ns after the one before it, because the calendar moves on by one
   window every two cycles and a denser table only delays best-effort bookings.
 
-You write the admin half one entry at a time and commit it with a base time ``T`` in ToD, which the
-block converts to LT with the ToD and LT of one cycle. The block answers a commit within four
-cycles. A commit is refused, the tables stay as they were and ``COMMIT_REFUSED`` of the port and the
-sticky error of the same name are set, when:
+You write the admin half one entry at a time and commit it with a base time ``T`` in ToD through
+the window table registers, which convert ``T`` to LT with the ToD and LT of one cycle. There, an
+entry write or a commit while an earlier commit of the port is pending, and a count above the
+build's window entries, are refused with PSLVERR. The calendar answers a commit within four cycles
+of its PREADY. It refuses the commit, the tables stay as they were and ``COMMIT_REFUSED`` of the
+port and the sticky error of the same name are set, when:
 
-* an earlier commit of the port is still pending,
-* the count exceeds the build's window entries, or the count is not zero and the cycle time is zero,
+* the count is not zero and the cycle time is zero,
 * the first new window, less ``GUARD_BAND`` and one period, starts before the calendar's next-free
   time.
 
@@ -733,8 +743,7 @@ old window that starts before ``T`` is kept whole even if it ends after ``T``, a
 made earlier keeps its time, so start the first new window after the last old one ends. The commit
 stays pending until the calendar's horizon reaches the first old window that starts at or after
 ``T``, and no later than when it reaches ``T``. The halves then change roles and you can write the
-next admin table. Entry writes while a commit is pending are ignored. A commit of an empty table
-ends the windows at ``T``.
+next admin table. A commit of an empty table ends the windows at ``T``.
 
 A commit is never refused for its lead when
 
@@ -972,15 +981,17 @@ after a change can be judged against either value.
 Commit
 ~~~~~~
 
-You write one pattern into staging registers and commit it as a whole with its index. A commit
-takes about 20 cycles, most of them the base time conversion, and ``PON_STATUS`` bit 0 is set until
-it is applied or refused. Every compare sees either the old pattern or the new one, never a mix. Up
-to three requests of the old pattern selected before the write can still leave after the commit,
-always before the first request of the new pattern. More than one is possible only while the OLT
-holds requests back for longer than a period. A commit with the enable clear stops the pattern
-with the same rule.
+You write one pattern into staging registers and commit it as a whole with its index. A commit takes
+about 20 cycles, most of them the base time conversion, and ``PON_STATUS`` bit 0 is set until it is
+applied or refused. It takes longer while a conversion of the register block runs, because the two
+share the converter. Every compare sees either the old pattern or the new one, never a mix. Up to
+three requests of the old pattern selected before the write can still leave after the commit, always
+before the first request of the new pattern. More than one is possible only while the OLT holds
+requests back for longer than a period. A commit with the enable clear stops the pattern with the
+same rule.
 
-A commit is refused, and the pattern is left unchanged, when:
+A commit is refused, the pattern is left unchanged and the sticky error ``PON_REFUSED`` is set,
+when:
 
 * the index is at or above the build's pattern count,
 * the pattern is enabled and its period is below the minimum,
@@ -1045,10 +1056,10 @@ on ``pon_req_valid``.
 A request accepted in cycle ``h`` is late when ``floor(LT(h)) + PON_LEAD > floor(S)``. A burst is
 skipped when its request is withdrawn, or is still waiting inside the scheduler when LT of the next
 cycle reaches its start. Every burst of an enabled pattern is either accepted once or skipped once.
-Late requests and skipped bursts are counted in two global counters. After a long stall, patterns
-catch up one burst per cycle in selection order, so a skip can be counted some cycles after its
-start. A request on the interface when reset is asserted is lost, and is counted neither late nor
-skipped.
+Late requests and skipped bursts are counted in ``PON_LATE`` and ``PON_SKIP``. After a long stall,
+patterns catch up one burst per cycle in selection order, so a skip can be counted some cycles after
+its start. A request on the interface when reset is asserted is lost, and is counted neither late
+nor skipped.
 
 Registers
 ---------
@@ -1065,6 +1076,16 @@ PREADY is then high for one cycle. A register access therefore has two wait stat
 read five. The slave takes the next transfer in the cycle after PREADY. Address bits 1:0 and PPROT
 are ignored.
 
+A commit that its unit cannot take yet holds the execute stage, and PREADY with it, until the unit
+can. This adds wait states to three writes:
+
+* ``FLOW_COMMIT``, until eight cycles have passed since the previous flow write,
+* ``PON_COMMIT``, until the PON scheduler is ready,
+* ``WINDOW_COMMIT``, while its base time is converted.
+
+A refused write has two wait states, like any other register access, except a ``WINDOW_COMMIT``
+whose base time is out of range, which is refused when its conversion ends.
+
 PSTRB selects the bytes that a write changes. Bytes whose strobe is low keep their value, and a
 command or W1C bit acts only when its byte strobe is high.
 
@@ -1072,7 +1093,8 @@ PSLVERR is set, nothing is written and the read data is zero for:
 
 * an address that no register uses, including the blocks and counters of absent ports and counter
   indices 24 to 31,
-* any access to the window table range (0x4000 to 0x7FFF),
+* an address in the window range (0x4000 to 0x7FFF) or the PON range (0x8000 to 0x8FFF) that no
+  register uses,
 * a write to a read-only register,
 * a write of a value that the units cannot take, as listed with each register.
 
@@ -1128,7 +1150,7 @@ Global registers
      - ``ERROR_ENABLE``
      - RW
      - 0
-     - [5:0] interrupt enable of each sticky error
+     - [6:0] interrupt enable of each sticky error
    * - 0x0040
      - ``CT_LATENCY``
      - RW
@@ -1157,15 +1179,17 @@ Global registers
    * - 0x0054
      - ``PROTECTED_RESERVE``
      - RW
-     - 64
-     - cells kept for protected frames, low 12 bits (large build) or 11 bits (small build)
+     - build
+     - cells kept for protected frames, low 12, 11 or 5 bits (large, small or formal build)
    * - 0x0058
      - ``CLASS_TABLE``
      - RW
      - 0
      - [7:0] protect of class 0 to 7, [15:8] cut-through allowed of class 0 to 7
 
-The latency, margin and guard band registers are in units of 2^-16 ns.
+The latency, margin and guard band registers are in units of 2^-16 ns. ``PROTECTED_RESERVE``
+resets to a quarter of the build's cells or to 64, whichever is smaller, which is 64 in the large
+and small builds and 4 in the formal build.
 
 Time base registers
 ~~~~~~~~~~~~~~~~~~~
@@ -1435,6 +1459,105 @@ refused with PSLVERR. The staging registers hold one entry and never reach the t
 themselves. Writing 1 to ``FLOW_COMMIT`` bit 0 sends the whole staged entry to entry
 ``FLOW_INDEX``, and the staging registers keep their values. The table cannot be read back.
 
+Window table registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x4000
+     - ``WINDOW_PORT``
+     - RW
+     - 0
+     - port of the entry writes and the commit
+   * - 0x4004
+     - ``WINDOW_INDEX``
+     - RW
+     - 0
+     - entry index, as many bits as the build's window entries need
+   * - 0x4008
+     - ``WINDOW_START``
+     - RW
+     - 0
+     - [24:0] window start, ns from the cycle start
+   * - 0x400C
+     - ``WINDOW_STOP``
+     - RW
+     - 0
+     - [24:0] window stop, ns from the cycle start
+   * - 0x4010
+     - ``WINDOW_WRITE``
+     - WO
+     - 0
+     - [0] write the staged entry
+   * - 0x4014
+     - ``WINDOW_STATUS``
+     - RO
+     - 0
+     - [N-1:0] admin table of port ``p`` pending
+   * - 0x4020
+     - ``WINDOW_CYCLE_TIME``
+     - RW
+     - 0
+     - [24:0] cycle time in ns
+   * - 0x4024
+     - ``WINDOW_COUNT``
+     - RW
+     - 0
+     - entry count, up to the build's window entries
+   * - 0x4028
+     - ``WINDOW_BASE_FRAC``
+     - RW
+     - 0
+     - base time fraction
+   * - 0x402C
+     - ``WINDOW_BASE_NS``
+     - RW
+     - 0
+     - [29:0] base time ns, below 10^9
+   * - 0x4030
+     - ``WINDOW_BASE_SEC_LO``
+     - RW
+     - 0
+     - base time seconds [31:0]
+   * - 0x4034
+     - ``WINDOW_BASE_SEC_HI``
+     - RW
+     - 0
+     - [15:0] base time seconds [47:32]
+   * - 0x4038
+     - ``WINDOW_COMMIT``
+     - WO
+     - 0
+     - [0] commit the admin table of ``WINDOW_PORT``
+
+Writing 1 to ``WINDOW_WRITE`` bit 0 writes ``WINDOW_START`` and ``WINDOW_STOP`` into entry
+``WINDOW_INDEX`` of the admin table of port ``WINDOW_PORT``. Writing 1 to ``WINDOW_COMMIT`` bit 0
+commits that admin table with ``WINDOW_CYCLE_TIME``, ``WINDOW_COUNT`` and the base time, which you
+give in ToD. The block converts the base time to LT with the ToD and LT of one cycle, truncates it
+to booking time and holds PREADY until the calendar has the commit. When the converter and the
+multiplier are idle, a commit therefore has 23 wait states. A software conversion that waits or
+runs is finished first, and a PON conversion can be ahead of it (see Snapshot and conversion). The
+staging registers keep their values after a write or a commit.
+
+These writes are refused with PSLVERR and reach no window table:
+
+* a ``WINDOW_PORT`` of ``N`` or more, a ``WINDOW_COUNT`` above the build's window entries and a
+  ``WINDOW_BASE_NS`` of 10^9 or more,
+* ``WINDOW_WRITE`` and ``WINDOW_COMMIT`` while the port's ``WINDOW_STATUS`` bit is set, which are
+  answered with two wait states,
+* ``WINDOW_COMMIT`` whose base time is outside the conversion range, which also sets the sticky
+  error ``CONVERT_RANGE``.
+
+``WINDOW_STATUS`` bit ``p`` is set while a commit of port ``p`` is pending, as stated under
+Protected windows, and follows the calendar one cycle late. The calendar can still refuse a commit
+that passed these checks.
+
 PON pattern registers
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1460,7 +1583,7 @@ PON pattern registers
      - ``PON_INDEX``
      - RW
      - 0
-     - pattern index
+     - pattern index, as many bits as the build's pattern count needs
    * - 0x800C
      - ``PON_CTRL``
      - RW
@@ -1512,7 +1635,16 @@ PON pattern registers
      - 0
      - [0] commit the staged pattern to ``PON_INDEX``
 
-Write ``PON_COMMIT`` only while ``PON_STATUS`` bit 0 is clear.
+The staging registers hold one pattern and never reach the scheduler by themselves. Writing 1 to
+``PON_COMMIT`` bit 0 sends the whole staged pattern to pattern ``PON_INDEX`` in the first cycle,
+from the execute cycle on, in which the scheduler is ready, and PREADY follows in the next cycle. A
+commit to a ready scheduler therefore has two wait states, and one more for every cycle that the
+scheduler stays busy. ``PON_STATUS`` bit 0 is set while the scheduler is busy with a commit. The
+staging registers keep their values after a commit.
+
+A ``PON_BASE_NS`` of 10^9 or more is refused with PSLVERR. The scheduler itself refuses a commit
+for the reasons under PON burst scheduler, which sets the sticky error ``PON_REFUSED``. In the
+formal build ``PON_INDEX`` has one bit and can name pattern 1, which the scheduler refuses.
 
 Statistics registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -1540,9 +1672,33 @@ Statistics registers
      - WO
      - 0
      - [0] restart the low watermark at the level now
+   * - 0x0810
+     - ``PON_LATE_LO``
+     - RO
+     - 0
+     - late PON grant requests [31:0]
+   * - 0x0814
+     - ``PON_LATE_HI``
+     - RO
+     - 0
+     - [15:0] late PON grant requests [47:32]
+   * - 0x0818
+     - ``PON_SKIP_LO``
+     - RO
+     - 0
+     - skipped PON bursts [31:0]
+   * - 0x081C
+     - ``PON_SKIP_HI``
+     - RO
+     - 0
+     - [15:0] skipped PON bursts [47:32]
 
 ``FREE_CELLS`` returns to the build's cell count whenever no frame is held. The low watermark
 follows the level one cycle late, and a restart sets it to the level of that cycle.
+
+``PON_LATE`` and ``PON_SKIP`` are 48-bit counters of the late grant requests and skipped bursts
+defined under PON burst scheduler. They are read like the port counters below and share their
+holding register.
 
 Counter ``c`` of port ``p`` is at 0x1000 + ``p`` x 0x100 + ``c`` x 8 (LO, bits 31:0), with HI
 (bits 63:32) four bytes above. Every counter is read only, resets to zero and wraps at its width.
@@ -1633,8 +1789,8 @@ Counter ``c`` of port ``p`` is at 0x1000 + ``p`` x 0x100 + ``c`` x 8 (LO, bits 3
    * - 15
      - ``CT_BAD_TAIL_DROP``
      - 48
-     - ingress
-     - cut-through frames whose bad tail came before their departure
+     - egress
+     - cut-through frames dropped before launch for a bad tail
    * - 16
      - ``QUEUE_FULL_DROP``
      - 48
@@ -1717,7 +1873,10 @@ Interrupt
      - an APB access answered with PSLVERR
    * - 5
      - ``CONVERT_RANGE``
-     - a conversion whose seconds difference was out of range
+     - a software conversion or a window commit base time out of range
+   * - 6
+     - ``PON_REFUSED``
+     - a PON commit refused by the scheduler
 
 Writing 1 to a bit clears it. An event in the same cycle as the clear of its bit leaves the bit
 set, so no event is lost.
@@ -1735,8 +1894,15 @@ Requests that meet
        and later staging writes do not change the table.
    * - a flow commit and a lookup
      - the old or the new entry by the lookup's slot, as stated under Flow lookup
-   * - two flow commits closer than Flow lookup allows
-     - not allowed
+   * - two flow commits less than eight cycles apart
+     - the later is held with wait states, as stated under APB behavior
+   * - a PON commit while the scheduler is busy
+     - held with wait states until the scheduler is ready
+   * - conversions of the register block and of the PON scheduler in one cycle
+     - one at a time, the one not served last first, the register block on the first tie after
+       reset
+   * - a window commit while a software conversion waits or runs
+     - the software conversion finishes first
    * - a byte time change and lookups
      - the previous rate bit until the sweep reaches the entry
    * - a write of an increment, frequency word or byte time while its job runs
@@ -1759,9 +1925,9 @@ Requests that meet
      - bookings keep their times, and an old window that starts before the new base time is kept
        whole
    * - a window table commit while an earlier commit of the port is pending
-     - refused
+     - refused with PSLVERR
    * - a window entry write while a commit of the port is pending
-     - ignored
+     - refused with PSLVERR
    * - counter events while the counter is read
      - a consistent value with every carry resolved, as stated under Statistics registers
    * - an error event and the clear of its bit in one cycle
