@@ -9,23 +9,10 @@ import shutil
 import subprocess
 import sys
 
-HEADER = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+from prove import EQUIVALENT, ROOT, apply_mutant, read_equivalents, read_table, run_all
+
 MAX_WAIVERS = 2
-ROOT = pathlib.Path(__file__).resolve().parents[2]
 RUNNER = ROOT / "dv" / "scripts" / "run_tests.py"
-
-
-def read_table(path):
-    lines = path.read_text().splitlines()
-    if not lines or lines[0].split("\t") != HEADER:
-        sys.exit(f"{path}: first line must be the header")
-    rows = []
-    for number, line in enumerate(lines[1:], 2):
-        fields = line.split("\t")
-        if len(fields) != len(HEADER):
-            sys.exit(f"{path}:{number}: expected {len(HEADER)} tab-separated fields")
-        rows.append(dict(zip(HEADER, fields)))
-    return rows
 
 
 def read_waivers(path, ids):
@@ -66,16 +53,9 @@ def prepare(workdir):
 def run_mutant(row, args):
     workdir = args.out / "mutants" / row["id"]
     prepare(workdir)
-    path = workdir / row["file"]
-    if not row["file"].startswith("rtl/") or not path.is_file():
-        return "GONE", f"{row['file']} is not in rtl/"
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "GONE", f"line {row['line']} no longer reads as the table says"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
+    problem = apply_mutant(row, workdir)
+    if problem:
+        return "GONE", problem
 
     status = run_test(workdir, row["test"], args)
     outcome = {"FAIL": "KILLED", "PASS": "SURVIVED", "NOBUILD": "NOBUILD", "TIMEOUT": "TIMEOUT"}
@@ -90,12 +70,19 @@ def main():
     parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("build"))
     parser.add_argument("--table", type=pathlib.Path, default=ROOT / "dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", type=pathlib.Path, default=ROOT / "dv/mutants/waivers.list")
+    parser.add_argument("--equivalent", type=pathlib.Path, default=EQUIVALENT)
+    parser.add_argument("--proof-timeout", type=float, default=300.0, help="seconds per proof")
     parser.add_argument("--ids", default="", help="comma-separated ids, all when empty")
     args = parser.parse_args()
     args.out = args.out.resolve()
 
     rows = read_table(args.table)
     waivers = read_waivers(args.waivers, {row["id"] for row in rows})
+    proofs = read_equivalents(args.equivalent, {row["id"] for row in rows})
+    overlap = sorted(set(waivers) & set(proofs))
+    if overlap:
+        print(f"mutants: {', '.join(overlap)} both waived and proved equivalent")
+        return 1
     if args.ids:
         wanted = args.ids.split(",")
         rows = [row for row in rows if row["id"] in wanted]
@@ -115,27 +102,65 @@ def main():
             print(f"mutants: {test} does not pass without a mutant, see {baseline}/build/test/{test}")
             return 1
 
-    print(f"mutants: running {len(rows)} mutants, {args.jobs} at a time", flush=True)
+    # Equivalence proofs and their planted faults run beside the tests
+    proved = [row["id"] for row in rows if row["id"] in proofs]
+    print(f"mutants: running {len(rows)} mutants and {len(proved)} equivalence proofs, "
+          f"{args.jobs} at a time", flush=True)
     results = {}
+    proof_results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        proof_future = None
+        if proved:
+            proof_future = pool.submit(run_all, {row["id"]: row for row in rows}, proofs, proved,
+                                       args.out / "mutants" / "proofs", max(1, args.jobs // 2),
+                                       args.proof_timeout, True)
         futures = {pool.submit(run_mutant, row, args): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status, detail = future.result()
             results[row["id"]] = status
-            waived = " (waived)" if row["id"] in waivers and status in ("SURVIVED", "TIMEOUT") else ""
+            note = ""
+            if row["id"] in waivers and status in ("SURVIVED", "TIMEOUT"):
+                note = " (waived)"
+            elif row["id"] in proofs:
+                note = " (has an equivalence proof)"
             print(f"{status:9} {row['id']} {row['file']}:{row['line']} {row['kind']} "
-                  f"by {row['test']}{waived}" + ("" if status == "KILLED" else f", {detail}"),
+                  f"by {row['test']}{note}" + ("" if status == "KILLED" else f", {detail}"),
                   flush=True)
+        if proof_future:
+            proof_results = proof_future.result()
 
-    killed = [name for name, status in results.items() if status == "KILLED"]
-    waived = [name for name, status in results.items()
+    # A survivor with a proof counts only when the proof passes and its fault is caught
+    final = {}
+    for name, status in results.items():
+        if name in proofs:
+            proof_ok = (proof_results.get(name) == "PASS" and
+                        proof_results.get(name + "-fault") == "PASS")
+            if status == "SURVIVED" and proof_ok:
+                status = "EQUIVALENT"
+            elif status == "KILLED" and proof_results.get(name) == "PASS":
+                status = "KILLED BUT PROVED EQUIVALENT"
+            elif status == "SURVIVED":
+                status = "SURVIVED, PROOF " + proof_results.get(name, "NOT RUN")
+                if proof_results.get(name + "-fault") != "PASS":
+                    status += ", FAULT MISSED"
+        final[name] = status
+
+    killed = [name for name, status in final.items() if status == "KILLED"]
+    equivalent = [name for name, status in final.items() if status == "EQUIVALENT"]
+    waived = [name for name, status in final.items()
               if status in ("SURVIVED", "TIMEOUT") and name in waivers]
-    bad = sorted(name for name, status in results.items()
-                 if status != "KILLED" and name not in waived)
+    bad = sorted(name for name, status in final.items()
+                 if status not in ("KILLED", "EQUIVALENT") and name not in waived)
+    print("mutants: result of every row")
+    for row in rows:
+        name = row["id"]
+        label = final[name] + (" (waived)" if name in waived else "")
+        print(f"  {name} {row['file']}:{row['line']} by {row['test']}: {label}")
     for name in bad:
-        print(f"not killed: {name} {results[name]}")
-    print(f"mutants: {len(killed)} killed, {len(bad)} not killed, {len(waived)} waived")
+        print(f"not killed: {name} {final[name]}")
+    print(f"mutants: {len(killed)} killed, {len(equivalent)} proved equivalent, "
+          f"{len(bad)} not killed, {len(waived)} waived")
     return 1 if bad else 0
 
 

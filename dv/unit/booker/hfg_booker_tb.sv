@@ -1225,6 +1225,27 @@ module hfg_booker_tb;
     drain("consecutive headers");
   endtask
 
+  // Best-effort headers that wait for their second cycle, behind one of their class or a
+  // protected one
+  task automatic test_best_effort_headers();
+    int unsigned port;
+    fine_t base;
+    port = 4 % NUM_PORTS;
+    $display("cycle %0d: best-effort headers in their second cycle to port %0d", cycle, port);
+    wait_free(port);
+    base = grid(now()) + 10 * period();
+    for (int unsigned index = 0; index < 3; index++) begin
+      expect_header(1'b0, index, port, 64, base + ns(200 * index), (index < 2) ? 1 : 0);
+    end
+    drain("consecutive best-effort headers");
+
+    wait_free(port);
+    base = grid(now()) + 10 * period();
+    expect_header(1'b1, 3, port, 64, base, 1);
+    expect_header(1'b0, 4, port, 64, base + ns(200), 1);
+    drain("best-effort header behind a protected one");
+  endtask
+
   // Five ports cutting through to one egress at once
   task automatic test_five_ports();
     int unsigned port;
@@ -1787,6 +1808,7 @@ module hfg_booker_tb;
     test_window_cut_through();
     test_window_switch();
     test_window_random();
+    test_best_effort_headers();
     check_commits("end");
 
     $display(

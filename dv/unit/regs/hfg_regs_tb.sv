@@ -2408,6 +2408,45 @@ module hfg_regs_tb;
           "%s: register conversion %h, model %h", what, regs_lt, expected_lt(regs_target)));
   endtask
 
+  // A PON conversion alone is served, within one conversion at most. A request that is never
+  // accepted or answered ends the test here, because every later conversion would wait for it.
+  task automatic test_lone_pon_conversion();
+    int unsigned accepts;
+    int unsigned answers;
+    int unsigned limit;
+    int unsigned waits;
+    tod_t        target;
+    lt_t         expected;
+    $display("[regs] arbiter: a PON conversion alone is served");
+    // Allow one conversion, with 13 cycles for each of the multiplier's NUM_PORTS + 2 jobs
+    limit = SPEC_CONVERT_LATENCY + 13 * (NUM_PORTS + 2);
+    target = tod_from_linear(tod_linear(time_tod) + (wide_t'(1_500_000_000) <<< 32) + 3);
+    accepts = pon_accept_cycles.size();
+    answers = pon_answers;
+    pon_time_convert_tod = target;
+    pon_time_convert_valid = 1'b1;
+    waits = 0;
+    while (pon_accept_cycles.size() == accepts) begin
+      @(negedge clk);
+      waits++;
+      if (waits > limit) $fatal(1, "a PON conversion alone was not accepted in %0d cycles", limit);
+    end
+    expected = expected_lt(target);
+    pon_time_convert_valid = 1'b0;
+    pon_time_convert_tod   = '0;
+    waits = 0;
+    while (pon_answers == answers) begin
+      @(negedge clk);
+      waits++;
+      if (waits > limit) $fatal(1, "a PON conversion alone was not answered in %0d cycles", limit);
+    end
+    wait_cycles(2);
+    check(pon_answers == answers + 1, $sformatf(
+          "%0d PON answers for a PON conversion alone", pon_answers - answers));
+    check(!pon_answer_error && pon_answer_lt == expected, $sformatf(
+          "PON conversion alone %h error %b, model %h", pon_answer_lt, pon_answer_error, expected));
+  endtask
+
   task automatic test_arbiter(input bit after_reset);
     lt_t   lt;
     tod_t  now;
@@ -2553,6 +2592,7 @@ module hfg_regs_tb;
     test_flow_commit();
     test_tod();
     test_frequency(long_run);
+    test_lone_pon_conversion();
     test_conversion();
     test_arbiter(1'b0);
     test_pon();
