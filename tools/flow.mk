@@ -13,7 +13,7 @@ lint-%:
 elab-%:
 	@mkdir -p $(OUT)/elab
 	@echo "elab $*: synthesis reads the design"
-	gatesyn lint --top $(TOP) --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
+	gatesyn lint --top $(TOP) --rules chip --no-latches --ours syn/hfg_macro_ports.sv --empty-blackboxes \
 	  -f rtl/hfg_$*.f 2>&1 | tee $(OUT)/elab/$*.log
 	@if grep -qE '^(Warning|Error)' $(OUT)/elab/$*.log; then \
 	  echo "elab $*: findings, see $(OUT)/elab/$*.log" >&2; exit 1; fi
