@@ -580,7 +580,7 @@ counted once in ``TAP_FAULT`` of the ingress port.
 A cut-through frame with the FCS error flag on its last beat is dropped before launch if the last
 beat was accepted four or more cycles before the launch cycle. Its booking then stays idle. If the
 last beat is accepted at or after the launch cycle, the frame is stomped. In between, either
-outcome is allowed. Each such drop is counted once in ``CT_BAD_TAIL_DROP`` of the egress port,
+outcome is allowed. Each such drop is counted once in ``CT_BAD_TAIL_DROP`` of the ingress port,
 and a stomped frame is counted in ``STOMP`` only. A cut-through frame whose tap faulted before its
 launch is dropped in the same way and counted in ``TAP_FAULT`` of the ingress port, and also in
 ``CT_BAD_TAIL_DROP`` if its bad tail is known by then.
@@ -1789,7 +1789,7 @@ Counter ``c`` of port ``p`` is at 0x1000 + ``p`` x 0x100 + ``c`` x 8 (LO, bits 3
    * - 15
      - ``CT_BAD_TAIL_DROP``
      - 48
-     - egress
+     - ingress
      - cut-through frames dropped before launch for a bad tail
    * - 16
      - ``QUEUE_FULL_DROP``

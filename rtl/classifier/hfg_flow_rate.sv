@@ -86,7 +86,7 @@ module hfg_flow_rate
 
   // Select the byte times and take their difference both ways
   if (2 ** $bits(port_t) > NUM_PORTS) begin : g_port_check
-    assign ports_known = (int'(ingress_in_q) < NUM_PORTS) && (int'(egress_in_q) < NUM_PORTS);
+    assign ports_known = (ingress_in_q < port_t'(NUM_PORTS)) && (egress_in_q < port_t'(NUM_PORTS));
   end else begin : g_port_full
     assign ports_known = 1'b1;
   end

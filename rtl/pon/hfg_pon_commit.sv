@@ -49,9 +49,10 @@ module hfg_pon_commit
   logic           period_valid;
   logic           reject;
 
-  // Check the index and the period on acceptance
+  // Check the index and the period on acceptance. The index is widened rather than cast to int,
+  // because a cast to int would read an unknown index as 0 and accept it.
   assign accept = regs_pon_pattern_write && (state_q == COMMIT_IDLE);
-  assign index_valid = (int'(regs_pon_pattern_index) < NUM_PON_PATTERNS);
+  assign index_valid = (32'(regs_pon_pattern_index) < NUM_PON_PATTERNS);
   assign period_valid = (regs_pon_pattern.period.ns >= MIN_PERIOD_NS);
   assign reject = !index_valid || (regs_pon_pattern.enable && !period_valid);
 
