@@ -131,14 +131,14 @@ module hfg_booker
     end
   end
 
-  // Multiply each port's overhead by its byte time
+  // Multiply each port's overhead by its byte time, leaving the final add to the duration sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overhead_time_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        overhead_time_q[port] <= overhead_time_t'(regs_booker_config.port[port].overhead) *
-            overhead_time_t'(time_booker_byte_time[port]);
+        overhead_time_q[port] <=
+            overhead_product(regs_booker_config.port[port].overhead, time_booker_byte_time[port]);
       end
     end
   end

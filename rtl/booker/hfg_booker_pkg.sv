@@ -22,9 +22,13 @@ package hfg_booker_pkg;
   typedef logic [PRODUCT_W-1:0] product_t;
   typedef product_t [SLICES-1:0] products_t;
 
-  // Overhead bytes times byte time
+  // Overhead bytes times byte time, held as a sum and a carry word whose total is the product
   localparam int unsigned OVERHEAD_TIME_W = OVERHEAD_W + BYTE_TIME_W;
-  typedef logic [OVERHEAD_TIME_W-1:0] overhead_time_t;
+  typedef logic [OVERHEAD_TIME_W-1:0] overhead_word_t;
+  typedef struct packed {
+    overhead_word_t sum;
+    overhead_word_t carry;
+  } overhead_time_t;
 
   // Guard limit offset while no window exists: the latest time still ahead of the start
   localparam bt_t GUARD_OPEN = {1'b0, {(BT_W - 1) {1'b1}}};
@@ -123,10 +127,33 @@ package hfg_booker_pkg;
     return products;
   endfunction
 
+  // Fold three words into a sum and a carry word of the same total
+  function automatic overhead_time_t carry_save(overhead_word_t a, overhead_word_t b,
+                                                overhead_word_t c);
+    overhead_time_t folded;
+    folded.sum   = a ^ b ^ c;
+    folded.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return folded;
+  endfunction
+
+  // Multiply overhead by byte time up to the final add, which the duration sum absorbs
+  // The product is below 2^OVERHEAD_TIME_W, so no carry leaves the words.
+  function automatic overhead_time_t overhead_product(logic [OVERHEAD_W-1:0] overhead,
+                                                      byte_time_t byte_time);
+    overhead_time_t product;
+    overhead_word_t row;
+    product = '0;
+    for (int unsigned bit_index = 0; bit_index < OVERHEAD_W; bit_index++) begin
+      row = overhead[bit_index] ? overhead_word_t'(byte_time) << bit_index : '0;
+      product = carry_save(product.sum, product.carry, row);
+    end
+    return product;
+  endfunction
+
   // Sum the slice products and the overhead time
   function automatic duration_t duration_sum(products_t products, overhead_time_t overhead_time);
     duration_t sum;
-    sum = duration_t'(overhead_time);
+    sum = duration_t'(overhead_time.sum) + duration_t'(overhead_time.carry);
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       sum = sum + (duration_t'(products[slice]) << (slice * SLICE_W));
     end
@@ -141,6 +168,48 @@ package hfg_booker_pkg;
   // Fine time rounded down to booking time
   function automatic bt_t fine_to_bt(fine_t value);
     return BT_W'(value >> RESIDUE_W);
+  endfunction
+
+  // Fine time in two halves, the upper one formed for either carry out of the lower
+  localparam int unsigned FINE_LOW_W = FINE_W / 2;
+  localparam int unsigned FINE_HIGH_W = FINE_W - FINE_LOW_W;
+  typedef struct packed {
+    logic [FINE_HIGH_W-1:0] high_carry;
+    logic [FINE_HIGH_W-1:0] high;
+    logic                   carry;
+    logic [FINE_LOW_W-1:0]  low;
+  } fine_split_t;
+
+  // Add three fine times and a small increment in carry-save form, then add each half apart
+  // The carry word has a zero lowest bit, so the lower half carries at most one.
+  function automatic fine_split_t fine_split_add(fine_t a, fine_t b, fine_t c,
+                                                 logic [1:0] increment);
+    fine_t       sum;
+    fine_t       carry;
+    fine_split_t split;
+    sum = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    {split.carry, split.low} = (FINE_LOW_W + 1)'(sum[FINE_LOW_W-1:0]) +
+        (FINE_LOW_W + 1)'(carry[FINE_LOW_W-1:0]) + (FINE_LOW_W + 1)'(increment);
+    split.high = sum[FINE_W-1:FINE_LOW_W] + carry[FINE_W-1:FINE_LOW_W];
+    split.high_carry = sum[FINE_W-1:FINE_LOW_W] + carry[FINE_W-1:FINE_LOW_W] + 1'b1;
+    return split;
+  endfunction
+
+  // Fine time plus a duration and an offset, split
+  function automatic fine_split_t fine_split_sum(fine_t base, duration_t duration, bt_t offset);
+    return fine_split_add(base, fine_t'(duration), bt_to_fine(offset), 2'd0);
+  endfunction
+
+  // Fine time less a duration and an offset, split
+  function automatic fine_split_t fine_split_difference(fine_t base, duration_t duration,
+                                                        bt_t offset);
+    return fine_split_add(base, ~fine_t'(duration), ~bt_to_fine(offset), 2'd2);
+  endfunction
+
+  // Join the halves of a split sum
+  function automatic fine_t fine_split_join(fine_split_t split);
+    return {split.carry ? split.high_carry : split.high, split.low};
   endfunction
 
   // Wrap-aware order at 2^-40 ns

@@ -137,7 +137,7 @@ module hfg_calendar
   logic                                     header_fits;
   fine_t                                    finish_early;
   fine_t                                    finish_horizon;
-  fine_t                                    finish_next_free;
+  fine_split_t                              finish_next_free;
   bt_t                                      start_next_free;
 
   // Selection stage
@@ -153,7 +153,7 @@ module hfg_calendar
   bt_t                                      select_start_next_free_q;
   fine_t                                    select_finish_early_q;
   fine_t                                    select_finish_horizon_q;
-  fine_t                                    select_finish_next_free_q;
+  fine_split_t                              select_finish_next_free_q;
   logic                                     setup_met;
   logic                                     grant;
   logic                                     book_tail;
@@ -169,7 +169,7 @@ module hfg_calendar
   logic                                     behind_now;
 
   // Window test, deferral and no-gap drop
-  bt_t                                      head_offset;
+  bt_t                                      tail_block_deadline;
   window_pass_t                             tail_pass;
   logic                                     tail_block;
   bt_t                                      tail_block_stop;
@@ -458,8 +458,8 @@ module hfg_calendar
 
   assign finish_early = bt_to_fine(step_q.earliest) + fine_t'(step_q.duration);
   assign finish_horizon = bt_to_fine(booker_calendar_horizon) + fine_t'(step_q.duration);
-  assign finish_next_free = next_free_q + fine_t'(step_q.duration) + bt_to_fine(offset);
-  assign start_next_free = next_free + offset;
+  assign finish_next_free = fine_split_sum(next_free_q, step_q.duration, offset);
+  assign start_next_free = step_q.ptp ? next_free + booker_calendar_gap : next_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,7 +487,6 @@ module hfg_calendar
   end
 
   // Test best-effort candidates against the windows beside the candidate compares
-  assign head_offset = best_effort_head.status.ptp_event ? booker_calendar_gap : '0;
   assign header_duration = select_late_stage_q ? header_calendar_duration[1] :
       header_calendar_duration[0];
 
@@ -498,13 +497,14 @@ module hfg_calendar
       .tracker_check_passed_stop     (tracker_calendar_view.passed_stop),
       .tracker_check_current         (tracker_calendar_view.current),
       .tracker_check_next            (tracker_calendar_view.next),
+      .tracker_check_cycle_time      (tracker_calendar_view.cycle_time),
       .calendar_check_head_duration  (best_effort_head.duration),
-      .calendar_check_head_offset    (head_offset),
+      .calendar_check_head_ptp       (best_effort_head.status.ptp_event),
+      .calendar_check_gap            (booker_calendar_gap),
       .calendar_check_candidate      (candidate_valid_q),
       .calendar_check_earliest       (step_q.earliest),
       .calendar_check_horizon        (booker_calendar_horizon),
       .calendar_check_next_free      (next_free_q),
-      .calendar_check_duration       (step_q.duration),
       .calendar_check_deadline       (deadline_q),
       .calendar_check_pick_early     (select_pick_early_q),
       .calendar_check_pick_horizon   (select_pick_horizon_q),
@@ -513,6 +513,7 @@ module hfg_calendar
       .check_calendar_tail           (tail_pass),
       .check_calendar_tail_block     (tail_block),
       .check_calendar_tail_block_stop(tail_block_stop),
+      .check_calendar_tail_deadline  (tail_block_deadline),
       .check_calendar_tail_over      (tail_over),
       .check_calendar_header         (header_pass)
   );
@@ -524,8 +525,7 @@ module hfg_calendar
   assign book_tail = select_valid_q && !select_header_q && (!select_best_effort_q || tail_pass.ok);
   assign push = grant || book_tail;
 
-  // A best-effort tail that meets a window waits for it to pass, or is dropped once it has
-  // met the same window a cycle later
+  // A best-effort tail waits out a window it meets, or is dropped on meeting it a cycle later
   assign tail_best_effort = select_valid_q && select_best_effort_q;
   assign tail_blocked = tail_best_effort && tail_block;
   assign gap_drop = tail_blocked && deadline_valid_q && tail_over;
@@ -572,7 +572,7 @@ module hfg_calendar
 
   always_ff @(posedge clk) begin
     if (tail_hold && !deadline_valid_q) begin
-      deadline_q <= tail_block_stop + ns_to_bt(tracker_calendar_view.cycle_time);
+      deadline_q <= tail_block_deadline;
     end
   end
 
@@ -603,7 +603,7 @@ module hfg_calendar
       tail_finish = select_finish_horizon_q;
     end else begin
       tail_start  = select_start_next_free_q;
-      tail_finish = select_finish_next_free_q;
+      tail_finish = fine_split_join(select_finish_next_free_q);
     end
   end
 

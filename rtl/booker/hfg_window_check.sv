@@ -9,13 +9,14 @@ module hfg_window_check
     input  bt_t          tracker_check_passed_stop,
     input  window_t      tracker_check_current,
     input  window_t      tracker_check_next,
+    input  window_ns_t   tracker_check_cycle_time,
     input  duration_t    calendar_check_head_duration,
-    input  bt_t          calendar_check_head_offset,
+    input  logic         calendar_check_head_ptp,
+    input  bt_t          calendar_check_gap,
     input  logic         calendar_check_candidate,
     input  bt_t          calendar_check_earliest,
     input  bt_t          calendar_check_horizon,
     input  fine_t        calendar_check_next_free,
-    input  duration_t    calendar_check_duration,
     input  bt_t          calendar_check_deadline,
     input  logic         calendar_check_pick_early,
     input  logic         calendar_check_pick_horizon,
@@ -24,6 +25,7 @@ module hfg_window_check
     output window_pass_t check_calendar_tail,
     output logic         check_calendar_tail_block,
     output bt_t          check_calendar_tail_block_stop,
+    output bt_t          check_calendar_tail_deadline,
     output logic         check_calendar_tail_over,
     output window_pass_t check_calendar_header
 );
@@ -47,40 +49,43 @@ module hfg_window_check
   } judgement_t;
 
   // Windows and bounds taken when the step starts
-  logic       passed_valid_q;
-  bt_t        passed_stop_q;
-  window_t    current_q;
-  window_t    next_q;
-  fine_t      latest_current_q;
-  fine_t      latest_next_q;
-  fine_t      latest_shifted_current_q;
-  fine_t      latest_shifted_next_q;
-  bt_t        passed_shifted_q;
-  bt_t        stop_shifted_current_q;
-  bt_t        stop_shifted_next_q;
+  logic        passed_valid_q;
+  bt_t         passed_stop_q;
+  window_t     current_q;
+  window_t     next_q;
+  bt_t         head_offset;
+  fine_t       latest_current_q;
+  fine_t       latest_next_q;
+  fine_split_t latest_shifted_current_q;
+  fine_split_t latest_shifted_next_q;
+  bt_t         passed_shifted_q;
+  bt_t         stop_shifted_current_q;
+  bt_t         stop_shifted_next_q;
 
   // Candidate stage
-  compare_t   early;
-  compare_t   horizon;
-  compare_t   next_free;
-  bt_t        next_free_time;
+  compare_t    early;
+  compare_t    horizon;
+  compare_t    next_free;
+  bt_t         next_free_time;
 
   // Selection stage
-  logic       early_known_q;
-  logic       early_past_current_q;
-  logic       early_past_next_q;
-  judgement_t early_judgement_q;
-  judgement_t horizon_judgement_q;
-  judgement_t next_free_judgement_q;
-  logic       over_current_q;
-  logic       over_next_q;
-  bt_t        tail_limit_current_q;
-  bt_t        tail_limit_next_q;
-  judgement_t tail;
-  logic       header_fit_current;
-  logic       header_fit_next;
-  bt_t        header_limit_current;
-  bt_t        header_limit_next;
+  logic        early_known_q;
+  logic        early_past_current_q;
+  logic        early_past_next_q;
+  judgement_t  early_judgement_q;
+  judgement_t  horizon_judgement_q;
+  judgement_t  next_free_judgement_q;
+  logic        over_current_q;
+  logic        over_next_q;
+  bt_t         tail_limit_current_q;
+  bt_t         tail_limit_next_q;
+  judgement_t  tail;
+  logic        header_fit_current;
+  logic        header_fit_next;
+  bt_t         header_limit_current;
+  bt_t         header_limit_next;
+  bt_t         deadline_current;
+  bt_t         deadline_next;
 
   // Judge a start from its compares: the first window that ends after the start decides
   function automatic judgement_t judge(compare_t compare, logic current_valid, logic next_valid);
@@ -99,7 +104,10 @@ module hfg_window_check
 
   // Take the windows and the latest starts of the queue head that still end before them
   // The start from next-free carries the PTP gap, so its bounds are moved back by the gap
-  // here, to keep the add off the next-free loop.
+  // here, to keep the add off the next-free loop. The shifted bounds are kept in halves and
+  // joined at the compare, because the three-operand subtract does not fit one cycle.
+  assign head_offset = calendar_check_head_ptp ? calendar_check_gap : '0;
+
   always_ff @(posedge clk) begin
     if (calendar_check_take) begin
       passed_valid_q <= tracker_check_passed_valid;
@@ -110,19 +118,31 @@ module hfg_window_check
           tracker_check_current.limit
       ) - fine_t'(calendar_check_head_duration);
       latest_next_q <= bt_to_fine(tracker_check_next.limit) - fine_t'(calendar_check_head_duration);
-      latest_shifted_current_q <= bt_to_fine(
-          tracker_check_current.limit
-      ) - fine_t'(calendar_check_head_duration) - bt_to_fine(
-          calendar_check_head_offset
+      latest_shifted_current_q <= fine_split_difference(
+          bt_to_fine(tracker_check_current.limit), calendar_check_head_duration, head_offset
       );
-      latest_shifted_next_q <= bt_to_fine(
-          tracker_check_next.limit
-      ) - fine_t'(calendar_check_head_duration) - bt_to_fine(
-          calendar_check_head_offset
+      latest_shifted_next_q <= fine_split_difference(
+          bt_to_fine(tracker_check_next.limit), calendar_check_head_duration, head_offset
       );
-      passed_shifted_q <= tracker_check_passed_stop - calendar_check_head_offset;
-      stop_shifted_current_q <= tracker_check_current.stop - calendar_check_head_offset;
-      stop_shifted_next_q <= tracker_check_next.stop - calendar_check_head_offset;
+      passed_shifted_q <= calendar_check_head_ptp ?
+          tracker_check_passed_stop - calendar_check_gap : tracker_check_passed_stop;
+      stop_shifted_current_q <= calendar_check_head_ptp ?
+          tracker_check_current.stop - calendar_check_gap : tracker_check_current.stop;
+      stop_shifted_next_q <= calendar_check_head_ptp ?
+          tracker_check_next.stop - calendar_check_gap : tracker_check_next.stop;
+    end
+  end
+
+  // Form the guard limits of the head, which only a best-effort tail reads in its selection
+  // stage, when the take has not moved them yet
+  always_ff @(posedge clk) begin
+    if (calendar_check_take) begin
+      tail_limit_current_q <= fine_to_bt(
+          bt_to_fine(tracker_check_current.guard) - fine_t'(calendar_check_head_duration)
+      );
+      tail_limit_next_q <= fine_to_bt(
+          bt_to_fine(tracker_check_next.guard) - fine_t'(calendar_check_head_duration)
+      );
     end
   end
 
@@ -145,8 +165,10 @@ module hfg_window_check
     next_free.known = !passed_valid_q || !bt_before(next_free_time, passed_shifted_q);
     next_free.past_current = !bt_before(next_free_time, stop_shifted_current_q);
     next_free.past_next = !bt_before(next_free_time, stop_shifted_next_q);
-    next_free.fit_current = !fine_before(latest_shifted_current_q, calendar_check_next_free);
-    next_free.fit_next = !fine_before(latest_shifted_next_q, calendar_check_next_free);
+    next_free.fit_current =
+        !fine_before(fine_split_join(latest_shifted_current_q), calendar_check_next_free);
+    next_free.fit_next =
+        !fine_before(fine_split_join(latest_shifted_next_q), calendar_check_next_free);
   end
 
   always_ff @(posedge clk) begin
@@ -159,10 +181,6 @@ module hfg_window_check
       next_free_judgement_q <= judge(next_free, current_q.valid, next_q.valid);
       over_current_q <= !bt_before(current_q.stop, calendar_check_deadline);
       over_next_q <= !bt_before(next_q.stop, calendar_check_deadline);
-      tail_limit_current_q <= fine_to_bt(
-          bt_to_fine(current_q.guard) - fine_t'(calendar_check_duration)
-      );
-      tail_limit_next_q <= fine_to_bt(bt_to_fine(next_q.guard) - fine_t'(calendar_check_duration));
     end
   end
 
@@ -184,6 +202,11 @@ module hfg_window_check
   assign check_calendar_tail_block = tail.block_current || tail.block_next;
   assign check_calendar_tail_block_stop = tail.block_current ? current_q.stop : next_q.stop;
   assign check_calendar_tail_over = tail.block_current ? over_current_q : over_next_q;
+
+  // Add a cycle time to both window ends and choose afterwards, off the selection path
+  assign deadline_current = current_q.stop + ns_to_bt(tracker_check_cycle_time);
+  assign deadline_next = next_q.stop + ns_to_bt(tracker_check_cycle_time);
+  assign check_calendar_tail_deadline = tail.block_current ? deadline_current : deadline_next;
 
   // A cut-through start is its departure, and its end is known only now
   assign header_fit_current = !fine_before(
