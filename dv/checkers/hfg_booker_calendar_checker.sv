@@ -35,6 +35,12 @@ module hfg_booker_calendar_checker
     input booker_event_t                           calendar_stats_event
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   window_t window_current_q;
   window_t window_next_q;
   logic    best_effort_booking;
@@ -89,7 +95,7 @@ module hfg_booker_calendar_checker
 
   // Best-effort bookings stay clear of every guarded window
   best_effort_clear_of_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_booking && window_current_q.valid |->
       !fine_before(
       bt_to_fine(window_current_q.guard), booking_finish
@@ -111,7 +117,7 @@ module hfg_booker_calendar_checker
     );
 
   best_effort_clear_of_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_booking && window_next_q.valid |->
       !fine_before(
       bt_to_fine(window_next_q.guard), booking_finish
@@ -134,7 +140,7 @@ module hfg_booker_calendar_checker
 
   // The launch may be a period late and must still clear the guard band
   best_effort_period_margin :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_booking && window_current_q.valid |->
       !fine_before(
       bt_to_fine(window_current_q.limit), booking_finish
@@ -147,20 +153,20 @@ module hfg_booker_calendar_checker
     );
 
   protected_guard_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       push && departure.protect |-> departure.guard_limit == departure.start + GUARD_OPEN)
   else $error("protected booking at %h carries a guard limit", $sampled(departure.start));
 
   // Deferral
   held_request_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_take && hold_valid_q |-> !bt_before(
       $past(time_calendar_setup), hold_stop_q
   ))
   else $error("deferred best-effort request taken before its window could close");
 
   held_request_after_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       book_tail && select_best_effort_q && hold_valid_q |-> !bt_before(
       departure.start, hold_stop_q
   ))
@@ -176,31 +182,31 @@ module hfg_booker_calendar_checker
     );
 
   best_effort_needs_windows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_take |-> tracker_calendar_view.ready)
   else $error("best-effort request taken while the windows were unknown");
 
   best_effort_one_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_take |=> !best_effort_take ##1 !best_effort_take)
   else $error("best-effort head taken while its step was in flight");
 
   no_gap_drop_best_effort :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       calendar_stats_event.no_gap_drop |-> select_valid_q && select_best_effort_q && !push)
   else $error("no-gap drop of a request that was not a best-effort tail");
 
   best_effort_pop_has_head :
-  assert property (@(posedge clk) disable iff (!rst_n) best_effort_pop |-> best_effort_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) best_effort_pop |-> best_effort_valid)
   else $error("best-effort queue popped while empty");
 
   best_effort_count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(best_effort_count) <= BEST_EFFORT_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(best_effort_count) <= BEST_EFFORT_DEPTH)
   else $error("best-effort queue holds %0d requests", $sampled(best_effort_count));
 
   // Bookings
   no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) push && booked_q |-> !bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push && booked_q |-> !bt_before(
       departure.start, last_end_q
   ))
   else
@@ -215,7 +221,7 @@ module hfg_booker_calendar_checker
     );
 
   departure_order :
-  assert property (@(posedge clk) disable iff (!rst_n) push && booked_q |-> bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push && booked_q |-> bt_before(
       last_start_q, departure.start
   ))
   else
@@ -224,13 +230,13 @@ module hfg_booker_calendar_checker
     );
 
   ends_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push |-> bt_before(
       departure.start, finish_bt
   ))
   else $error("booking at %h ends at %h", $sampled(departure.start), $sampled(finish_bt));
 
   store_forward_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n) book_tail |-> !bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) book_tail |-> !bt_before(
       departure.start, select_horizon_q
   ))
   else
@@ -245,7 +251,7 @@ module hfg_booker_calendar_checker
     );
 
   cut_through_meets_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grant |-> departure.cut_through && !bt_before(
       departure.start, time_calendar_setup
   ))
@@ -261,7 +267,7 @@ module hfg_booker_calendar_checker
     );
 
   grant_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (|calendar_header_grant) == grant && $onehot0(
       calendar_header_grant
   ))
@@ -269,28 +275,28 @@ module hfg_booker_calendar_checker
 
   // Loop and state
   one_step_per_two_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) candidate_valid_q |=> !candidate_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) candidate_valid_q |=> !candidate_valid_q)
   else $error("calendar started steps in consecutive cycles");
 
   next_free_current :
-  assert property (@(posedge clk) disable iff (!rst_n) settled_q == 2'b11 |-> !bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) settled_q == 2'b11 |-> !bt_before(
       next_free_q[FINE_W-1-:BT_W], $past(time_calendar_now)
   ))
   else $error("next-free %h fell behind now", $sampled(next_free_q[FINE_W-1-:BT_W]));
 
   // Queues only take what fits
   protected_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       protected_push |-> 32'(protected_count) < PROTECTED_DEPTH)
   else $error("protected queue pushed while full");
 
   best_effort_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_push |-> 32'(best_effort_count) < BEST_EFFORT_DEPTH)
   else $error("best-effort queue pushed while full");
 
   departure_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       push |-> 32'(departure_count) < DEPARTURE_DEPTH)
   else $error("departure queue pushed while full");
 

@@ -30,6 +30,12 @@ module hfg_booker_checker
     input bt_t                            horizon_q
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned RESULT_LATENCY = 4;
   localparam int unsigned END_W = BT_W + BYTE_TIME_FRAC_W - BT_FRAC_W;
 
@@ -46,7 +52,7 @@ module hfg_booker_checker
 
   // Header requests
   header_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode_booker_header_valid |-> ##RESULT_LATENCY (booker_mode_header_result_valid &&
       booker_mode_header_result.ingress == $past(
       mode_booker_header.ingress, RESULT_LATENCY
@@ -56,7 +62,7 @@ module hfg_booker_checker
   else $error("header request not answered four cycles later");
 
   result_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       booker_mode_header_result_valid && cycles_q > RESULT_LATENCY |->
       $past(
       mode_booker_header_valid, RESULT_LATENCY
@@ -64,13 +70,13 @@ module hfg_booker_checker
   else $error("header result without a request");
 
   header_port_exists :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode_booker_header_valid |-> 32'(mode_booker_header.egress) < NUM_PORTS)
   else $error("header request to port %0d", $sampled(mode_booker_header.egress));
 
   // The horizon is LT of the next cycle plus the minimum latency
   horizon_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) cycles_q > 3 |-> horizon_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cycles_q > 3 |-> horizon_q == $past(
       time_booker_setup, 2
   ) + latency_to_bt(
       $past(regs_booker_config.min_latency, 2)
@@ -79,25 +85,25 @@ module hfg_booker_checker
 
   // Window writes and commits come at least two cycles apart
   window_access_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_booker_window_write || regs_booker_window_commit |=>
       !regs_booker_window_write && !regs_booker_window_commit)
   else $error("window table accesses in consecutive cycles");
 
   window_access_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(regs_booker_window_write && regs_booker_window_commit))
   else $error("window write and commit in one cycle");
 
   window_access_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (regs_booker_window_write |-> 32'(regs_booker_window_write_data.port) < NUM_PORTS) and
       (regs_booker_window_commit |-> 32'(regs_booker_window_commit_data.port) < NUM_PORTS))
   else $error("window table access to a port that does not exist");
 
   // Release handshake
   release_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       booker_buffer_release_valid && !buffer_booker_release_ready |=>
       booker_buffer_release_valid && $stable(
       booker_buffer_release
@@ -105,7 +111,7 @@ module hfg_booker_checker
   else $error("release changed before it was taken");
 
   controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {
         mode_booker_header_valid,
         mode_booker_tail_valid,
@@ -127,7 +133,7 @@ module hfg_booker_checker
 
     // Tail request handshake
     tail_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_booker_tail_valid[port] && !booker_mode_tail_ready[port] |=>
         mode_booker_tail_valid[port] && $stable(
         mode_booker_tail[port]
@@ -135,7 +141,7 @@ module hfg_booker_checker
     else $error("tail request of ingress %0d changed before it was taken", port);
 
     tail_ready_with_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         booker_mode_tail_ready[port] |-> mode_booker_tail_valid[port])
     else $error("tail ready without a request on ingress %0d", port);
 
@@ -160,7 +166,7 @@ module hfg_booker_checker
     end
 
     departures_apart :
-    assert property (@(posedge clk) disable iff (!rst_n) launch && seen_q |-> !bt_before(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch && seen_q |-> !bt_before(
         booker_launch_departure[port].start, end_bt
     ))
     else
@@ -177,7 +183,7 @@ module hfg_booker_checker
 
     // A best-effort departure limited by a window may launch a period late and still clear it
     best_effort_slack :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         launch && !booker_launch_departure[port].protect |-> !bt_before(
         booker_launch_departure[port].guard_limit,
         booker_launch_departure[port].start + time_booker_period
@@ -195,7 +201,7 @@ module hfg_booker_checker
       );
 
     departure_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         booker_launch_valid[port] && !launch_booker_ready[port] |=>
         booker_launch_valid[port] && $stable(
         booker_launch_departure[port]

@@ -12,23 +12,29 @@ module hfg_booker_table_checker
     input logic write_valid_q
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Reads and writes keep to their own cycles
   read_in_read_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tracker_table_read |-> booker_table_read_slot)
   else $error("window table read outside a read slot");
 
   write_outside_read_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> !booker_table_read_slot)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write |-> !booker_table_read_slot)
   else $error("window table write in a read slot");
 
   one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write && tracker_table_read))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(write && tracker_table_read))
   else $error("window table read and written in one cycle");
 
   // A held write leaves before the next can come
   write_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_table_write |-> !write_valid_q || write)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) regs_table_write |-> !write_valid_q || write)
   else $error("window table write arrived while the one before was still held");
 
 endmodule

@@ -22,12 +22,18 @@ module hfg_booker_tracker_checker
     input window_view_t                     tracker_calendar_view
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned COMMIT_CYCLES = 6;
 
   // Windows come in order and never overlap
   for (genvar slot = 0; slot + 1 < WINDOW_SLOTS; slot++) begin : g_order
     windows_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(filled_q) > slot + 1 |-> !bt_before(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(filled_q) > slot + 1 |-> !bt_before(
         slot_start[slot+1], slot_stop[slot]
     ))
     else
@@ -45,13 +51,13 @@ module hfg_booker_tracker_checker
   end
 
   windows_open :
-  assert property (@(posedge clk) disable iff (!rst_n) filled_q != '0 |-> bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) filled_q != '0 |-> bt_before(
       slot_start[0], slot_stop[0]
   ))
   else $error("window at %h has no length", $sampled(slot_start[0]));
 
   passed_before_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       passed_valid_q && filled_q != '0 |-> !bt_before(
       slot_start[0], passed_stop_q
   ))
@@ -59,7 +65,7 @@ module hfg_booker_tracker_checker
 
   // The window passed lies behind the horizon, which never moves back
   passed_behind_horizon :
-  assert property (@(posedge clk) disable iff (!rst_n) passed_valid_q |-> !bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) passed_valid_q |-> !bt_before(
       horizon_q, passed_stop_q
   ))
   else
@@ -69,27 +75,27 @@ module hfg_booker_tracker_checker
 
   // One table read per two cycles, in read slots
   reads_in_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tracker_table_read |-> booker_tracker_read_slot)
   else $error("tracker read outside a read slot");
 
   // Commits are answered within a few cycles, and windows are withheld meanwhile
   commit_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_start |-> ##[1:COMMIT_CYCLES] (commit_accept || commit_refuse))
   else $error("commit not answered within %0d cycles", COMMIT_CYCLES);
 
   windows_withheld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_state_q != '0 |-> !tracker_calendar_view.ready)
   else $error("windows offered while a commit is checked");
 
   armed_has_windows :
-  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> oper_count_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) armed_q |-> oper_count_q != '0)
   else $error("switch pending on an empty table");
 
   view_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {
         tracker_calendar_view.ready,
         tracker_calendar_view.current.valid,

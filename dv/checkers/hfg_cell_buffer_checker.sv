@@ -45,28 +45,34 @@ module hfg_cell_buffer_checker
     input logic             [NUM_PORTS-1:0] launch_buffer_chunk_ready
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Bank ownership
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     writer_bank_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         writer_bank_valid[port] |-> !rotation_phase && rotation_owned[port] &&
         writer_bank_bank[port] == rotation_bank[port])
     else $error("writer %0d wrote bank %0d outside its turn", port, writer_bank_bank[port]);
 
     reader_bank_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         reader_bank_valid[port] && rotation_phase |-> rotation_owned[port])
     else $error("reader %0d asked for a bank in a step where it owns none", port);
 
     for (genvar other = port + 1; other < NUM_PORTS; other++) begin : g_other
       no_shared_write_bank :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           writer_bank_valid[port] && writer_bank_valid[other] |->
           writer_bank_bank[port] != writer_bank_bank[other])
       else $error("writers %0d and %0d both wrote bank %0d", port, other, writer_bank_bank[port]);
 
       no_shared_read_bank :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           rotation_phase && reader_bank_valid[port] && reader_bank_valid[other] |->
           rotation_bank[port] != rotation_bank[other])
       else $error("readers %0d and %0d both read bank %0d", port, other, rotation_bank[port]);
@@ -74,7 +80,7 @@ module hfg_cell_buffer_checker
 
     // Handshakes held until taken
     tail_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         buffer_mode_tail_valid[port] && !mode_buffer_tail_ready[port] |=>
         buffer_mode_tail_valid[port] && $stable(
         buffer_mode_tail[port]
@@ -82,7 +88,7 @@ module hfg_cell_buffer_checker
     else $error("tail record of ingress %0d changed before it was taken", port);
 
     chunk_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         buffer_launch_chunk_valid[port] && !launch_buffer_chunk_ready[port] |=>
         buffer_launch_chunk_valid[port] && $stable(
         buffer_launch_chunk[port]
@@ -90,7 +96,7 @@ module hfg_cell_buffer_checker
     else $error("chunk to egress %0d changed before it was taken", port);
 
     tap_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         buffer_launch_tap_valid[port] && !launch_buffer_tap_ready[port] &&
         $stable(
         launch_buffer_tap_ready[port]
@@ -100,18 +106,18 @@ module hfg_cell_buffer_checker
     else $error("tap beat to egress %0d changed before it was taken", port);
 
     tail_ingress :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         buffer_mode_tail_valid[port] |-> 32'(buffer_mode_tail[port].ingress) == port)
     else $error("tail record on port %0d names ingress %0d", port, buffer_mode_tail[port].ingress);
 
     tail_stored_flags :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         buffer_mode_tail_valid[port] && buffer_mode_tail[port].stored |->
         !buffer_mode_tail[port].no_cell && !buffer_mode_tail[port].overflow)
     else $error("tail record of ingress %0d is stored with no_cell or overflow", port);
 
     cut_through_needs_tap :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_buffer_decision_valid[port] && mode_buffer_decision[port].cut_through |->
         buffer_mode_tap_free[port])
     else $error("cut-through decision on ingress %0d with no free tap reader", port);
@@ -119,7 +125,7 @@ module hfg_cell_buffer_checker
 
   // Free count in range
   free_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       buffer_free_cells <= cell_count_t'(NUM_CELLS))
   else $error("free count %0d above %0d", buffer_free_cells, NUM_CELLS);
 
@@ -196,44 +202,44 @@ module hfg_cell_buffer_checker
 
   // No cell handed out twice or released while free
   allocate_free_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) allocate_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) allocate_ok)
   else $error("cell %0d allocated while not free", free_writer_cell);
 
   release_taken_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) release_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_ok)
   else $error("cell released while already free");
 
   one_allocation_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_writer_grant))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(free_writer_grant))
   else $error("two allocations in one cycle");
 
   // List count agrees with the cells handed out
   list_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_cells) == NUM_CELLS - taken_count)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(free_cells) == NUM_CELLS - taken_count)
   else $error("free list count %0d, cells taken %0d", free_cells, taken_count);
 
   list_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) free_cells <= cell_count_t'(NUM_CELLS))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_cells <= cell_count_t'(NUM_CELLS))
   else $error("free list count %0d above %0d", free_cells, NUM_CELLS);
 
   // One tail record per frame, in frame order
   records_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) &record_order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) &record_order_ok)
   else $error("tail record out of frame order");
 
   decisions_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) &decision_order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) &decision_order_ok)
   else $error("header decision out of frame order");
 
   // Releases presented by the mode selector and booker name a real list
   mode_release_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode_buffer_release_valid && buffer_mode_release_ready |->
       taken[mode_buffer_release.head_cell])
   else $error("mode selector released free cell %0d", mode_buffer_release.head_cell);
 
   booker_release_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       booker_buffer_release_valid && buffer_booker_release_ready |->
       taken[booker_buffer_release.head_cell])
   else $error("booker released free cell %0d", booker_buffer_release.head_cell);

@@ -22,44 +22,50 @@ module hfg_cell_buffer_staging_checker
     input logic                           no_reader
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Chunk ring
   used_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(used) <= STAGING_CHUNKS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(used) <= STAGING_CHUNKS)
   else $error("staging holds %0d chunks", used);
 
   no_allocate_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) allocate |-> !full)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) allocate |-> !full)
   else $error("chunk allocated with staging full");
 
   no_release_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) head_release |-> used != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_release |-> used != '0)
   else $error("chunk released from empty staging");
 
   // Frame slots
   frame_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start |-> !slot_valid[rx_slot] || (writer_staging_emit && emit_slot == rx_slot))
   else $error("more than %0d frames in flight on one ingress", FRAME_SLOTS);
 
   record_of_known_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       writer_staging_emit |-> slot_valid[emit_slot])
   else $error("tail record for a frame slot that is not in use");
 
   decision_of_started_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode_staging_decision_valid |-> slot_valid[decision_slot])
   else $error("header decision for a frame that has not started");
 
   // Tap readers
   reserve_idle_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
       reserve
   ) && (reserve & tap_busy) == '0)
   else $error("tap reader reserved twice");
 
   reader_for_cut_through :
-  assert property (@(posedge clk) disable iff (!rst_n) !no_reader)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !no_reader)
   else $error("cut-through decision with no idle tap reader");
 
 endmodule

@@ -48,6 +48,12 @@ module hfg_cell_reader_checker
     input logic                                    inflight_out_valid
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned SLOT_W = $clog2(REORDER_SLOTS);
   localparam int unsigned FRAME_DEPTH = 64;
   // The oldest reserved chunk is first in its bank queue, so it is read in the next step that owns
@@ -254,7 +260,7 @@ module hfg_cell_reader_checker
 
   // Rotation seen by the reader
   property rotation_step_held;
-    @(posedge clk) disable iff (!rst_n) rotation_reader_phase |-> !$past(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) rotation_reader_phase |-> !$past(
         rotation_reader_phase
     ) && $stable(
         rotation_reader_step
@@ -268,22 +274,22 @@ module hfg_cell_reader_checker
   else $error("rotation inputs changed inside a step");
 
   // Bank requests
-  assert property (@(posedge clk) disable iff (!rst_n) reader_bank_valid |-> rotation_reader_phase)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reader_bank_valid |-> rotation_reader_phase)
   else $error("bank request outside a read-phase cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) reader_bank_valid |-> rotation_reader_owned)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reader_bank_valid |-> rotation_reader_owned)
   else $error("bank request in a step that owns no bank");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_bank_valid |-> rotation_reader_bank == expect_bank_q)
   else
     $error("bank request for a chunk of bank %0d in bank %0d", expect_bank_q, rotation_reader_bank);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_bank_valid |-> reader_bank_cell == expect_bank_cell_q)
   else $error("bank request for cell %0d, expected %0d", reader_bank_cell, expect_bank_cell_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue |-> rotation_reader_bank == slot_bank[issue_slot])
   else
     $error(
@@ -291,10 +297,10 @@ module hfg_cell_reader_checker
     );
 
   // Window insertion in frame order
-  assert property (@(posedge clk) disable iff (!rst_n) fill_insert |-> expect_insert_known)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_insert |-> expect_insert_known)
   else $error("chunk inserted before its frame or cell is known");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fill_insert |-> fill_bank == expect_insert_bank && fill_cell == expect_insert_cell &&
       fill_last == expect_insert_last && fill_release == expect_insert_release &&
       fill_slot == insert_count[SLOT_W-1:0])
@@ -308,11 +314,11 @@ module hfg_cell_reader_checker
     );
 
   // Reads only into reserved and empty slots
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue |-> !slot_full[issue_slot] && reserved_offset < int'(slots_reserved))
   else $error("read issued into slot %0d, which is not reserved or not empty", issue_slot);
 
-  assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reads_outstanding + $countones(
       slot_full
   ) <= int'(slots_reserved) && int'(slots_reserved) <= REORDER_SLOTS)
   else
@@ -325,21 +331,21 @@ module hfg_cell_reader_checker
         slots_reserved
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) chunks_held <= REORDER_SLOTS + 1)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) chunks_held <= REORDER_SLOTS + 1)
   else $error("%0d chunks read and not delivered", chunks_held);
 
-  assert property (@(posedge clk) disable iff (!rst_n) head_wait <= HEAD_WAIT_LIMIT)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_wait <= HEAD_WAIT_LIMIT)
   else $error("oldest reserved chunk not read after %0d cycles", head_wait);
 
-  assert property (@(posedge clk) disable iff (!rst_n) bank_reader_valid |-> reads_outstanding > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bank_reader_valid |-> reads_outstanding > 0)
   else $error("bank data with no read outstanding");
 
   // Chunks out in frame order
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_launch_chunk_valid |-> out_frame < frames_accepted)
   else $error("chunk delivered with no frame requested");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_launch_chunk_valid |-> reader_launch_chunk.last == expect_out_last)
   else
     $error(
@@ -347,74 +353,74 @@ module hfg_cell_reader_checker
     );
 
   // Links
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_link_valid |-> reader_link_cell == expect_link_cell)
   else $error("link read of cell %0d, expected %0d", reader_link_cell, expect_link_cell);
 
-  assert property (@(posedge clk) disable iff (!rst_n) link_reader_valid |-> links_outstanding > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) link_reader_valid |-> links_outstanding > 0)
   else $error("link data with no link read outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       link_reader_valid |-> link_return_frame < frames_accepted)
   else $error("link data with no frame waiting for a link");
 
   // Cells released once, in list order, after all their chunks were read
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_free_valid |-> release_frame < frames_accepted && reader_free_cell == expect_release_cell)
   else $error("cell %0d released, expected %0d", reader_free_cell, expect_release_cell);
 
-  assert property (@(posedge clk) disable iff (!rst_n) reader_free_valid |-> expect_release_read)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reader_free_valid |-> expect_release_read)
   else $error("cell %0d released before all its chunks were read", reader_free_cell);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_frame == frames_accepted && !reader_free_valid |-> release_frame == frames_accepted)
   else $error("frames delivered but %0d cells not released", frames_accepted - release_frame);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frames_accepted - release_frame < FRAME_DEPTH &&
       frames_accepted - link_return_frame < FRAME_DEPTH)
   else $error("checker frame table overflow");
 
   // Handshake stability
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       launch_reader_valid && !reader_launch_ready |=> launch_reader_valid &&
       $stable(
       launch_reader_req
   ))
   else $error("read request withdrawn or changed before it was accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_launch_chunk_valid && !launch_reader_chunk_ready |=> reader_launch_chunk_valid &&
       $stable(
       reader_launch_chunk
   ))
   else $error("chunk withdrawn or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_link_valid && !link_reader_ready |=> reader_link_valid && $stable(
       reader_link_cell
   ))
   else $error("link request withdrawn or changed before it was accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reader_free_valid && !free_reader_ready |=> reader_free_valid && $stable(
       reader_free_cell
   ))
   else $error("release withdrawn or changed before it was accepted");
 
   // Walker state
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(walk_state))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(walk_state))
   else $error("link walker state unknown out of reset");
 
   // Internal queues
-  assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> record_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_push |-> record_in_ready)
   else $error("cell record pushed into a full queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !rotation_reader_phase && rotation_reader_owned |-> inflight_in_ready)
   else $error("in-flight queue full in a write-phase cycle, a read is held back");
 
-  assert property (@(posedge clk) disable iff (!rst_n) bank_reader_valid |-> inflight_out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bank_reader_valid |-> inflight_out_valid)
   else $error("bank data with the in-flight queue empty");
 
   // Quiet in reset

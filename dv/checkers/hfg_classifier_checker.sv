@@ -19,6 +19,12 @@ module hfg_classifier_checker
     input classifier_event_t [NUM_PORTS-1:0] class_stats_event
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Figures of the specification
   localparam int unsigned DESC_DEADLINE = 15;
   localparam int unsigned PACED_KEY_CYCLE = 4;
@@ -300,25 +306,25 @@ module hfg_classifier_checker
 
   // One descriptor per frame, in frame order, in the owner's slot
   a_desc_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid |-> int'(class_mode_desc.ingress) < NUM_PORTS)
   else $error("descriptor for port %0d", class_mode_desc.ingress);
 
   a_desc_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid |->
                    (cycle_q >= SLOT_TO_DESC) &&
                    ((cycle_q - SLOT_TO_DESC) % NUM_PORTS == 32'(class_mode_desc.ingress)))
   else $error("descriptor for port %0d outside its slot", class_mode_desc.ingress);
 
   a_desc_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid |->
                    started_q[int'(desc_port)%NUM_PORTS] != described_q[int'(desc_port)%NUM_PORTS])
   else $error("descriptor for port %0d without a frame", desc_port);
 
   a_desc_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid |->
                    class_mode_desc.seq == desc_seq_q[int'(desc_port)%NUM_PORTS])
   else
@@ -330,14 +336,14 @@ module hfg_classifier_checker
     );
 
   a_desc_after_key :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid |->
                    desc_frame.key_ready && cycle_q >= desc_frame.key_cycle + SLOT_TO_DESC)
   else $error("port %0d descriptor before its key", desc_port);
 
   // Latency
   a_desc_deadline :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && paced && port_clear |-> latency <= DESC_DEADLINE)
   else
     $error(
@@ -349,26 +355,26 @@ module hfg_classifier_checker
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     a_service :
-    assert property (@(posedge clk) disable iff (!rst_n) !overdue[port])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !overdue[port])
     else $error("port %0d frame %0d waits past its slot", port, desc_seq_q[port]);
 
     // Events
     a_frame_event :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                      class_stats_event[port].rx_frame == frame_event_q[port] &&
                      class_stats_event[port].fcs_error == fcs_event_q[port] &&
                      (!frame_event_q[port] || class_stats_event[port].rx_bytes == bytes_event_q[port]))
     else $error("port %0d frame event differs", port);
 
     a_miss_event :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                      class_stats_event[port].lookup_miss ==
                      (class_mode_desc_valid && class_mode_desc.ingress == port_t'(port) &&
                       !class_mode_desc.hit))
     else $error("port %0d miss event differs", port);
 
     a_drop_event :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                      class_stats_event[port].flow_drop ==
                      (class_mode_desc_valid && class_mode_desc.ingress == port_t'(port) &&
                       class_mode_desc.hit && class_mode_desc.mode == FWD_DROP))
@@ -377,7 +383,7 @@ module hfg_classifier_checker
 
   // Parse results
   a_parse_tags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && desc_frame.recorded && desc_frame.key_complete |->
                    class_mode_desc.status.tag_count == desc_frame.tag_count)
   else
@@ -389,7 +395,7 @@ module hfg_classifier_checker
     );
 
   a_parse_ptp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && desc_frame.recorded |->
                    class_mode_desc.status.ptp_event == desc_frame.ptp_event)
   else
@@ -401,21 +407,21 @@ module hfg_classifier_checker
     );
 
   a_parse_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && class_mode_desc.status.ptp_event |->
                    {class_mode_desc.status.corr_beat, class_mode_desc.status.corr_lane} ==
                    expect_position)
   else $error("port %0d correctionField position differs", desc_port);
 
   a_correction_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && class_mode_desc.status.ptp_event |->
                    desc_frame.ended ||
                    int'(desc_frame.length) >= 30 + 4 * int'(desc_frame.tag_count))
   else $error("port %0d descriptor before its correctionField", desc_port);
 
   a_correction :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && desc_frame.recorded |->
                    class_mode_desc.correction ==
                    (desc_frame.ptp_event ? frame_correction(
@@ -432,7 +438,7 @@ module hfg_classifier_checker
     );
 
   a_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && desc_frame.recorded |->
                    class_mode_desc.arrival == desc_frame.arrival &&
                    class_mode_desc.sfd == desc_frame.sfd)
@@ -440,7 +446,7 @@ module hfg_classifier_checker
 
   // Lookup against the mirrored table
   a_lookup_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && desc_frame.recorded && table_settled |->
                    class_mode_desc.hit == expect_hit &&
                    (!expect_hit || (class_mode_desc.flow == expect_flow &&
@@ -460,14 +466,14 @@ module hfg_classifier_checker
     );
 
   a_miss_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && !class_mode_desc.hit |->
                    class_mode_desc.mode == FWD_DROP && !class_mode_desc.status.ct_allowed &&
                    !class_mode_desc.status.protect)
   else $error("port %0d miss with flow fields", desc_port);
 
   a_status_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && class_mode_desc.hit |->
                    class_mode_desc.status.protect ==
                    regs_class_config.class_table[class_mode_desc.traffic_class].protect &&
@@ -477,7 +483,7 @@ module hfg_classifier_checker
   else $error("port %0d status bits disagree with the class table", desc_port);
 
   a_status_rate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && class_mode_desc.hit && rate_settled &&
                    class_mode_desc.mode == FWD_CUT_THROUGH &&
                    regs_class_config.class_table[class_mode_desc.traffic_class].cut_through |->
@@ -493,7 +499,7 @@ module hfg_classifier_checker
 
   // Inputs the classifier relies on
   a_commit_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    regs_class_flow_write |-> ##1 !regs_class_flow_write [* COMMIT_SPACING - 1])
   else $error("flow commits closer than %0d cycles", COMMIT_SPACING);
 
@@ -510,7 +516,7 @@ module hfg_classifier_checker
   else $error("descriptor during reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {class_mode_desc_valid, class_stats_event}
   ) && (!class_mode_desc_valid || !$isunknown(
       class_mode_desc

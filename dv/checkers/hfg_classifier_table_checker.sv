@@ -25,45 +25,51 @@ module hfg_classifier_table_checker
     input logic            regs_table_write
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Lookups and maintenance never share a result RAM copy
   a_copy_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    hit_s1 && maintain_enable |-> copy_s1_q == active_q)
   else $error("lookup and maintenance meet on one result copy");
 
   a_lookup_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    hit_s1 |-> ram_enable[copy_s1_q] && !ram_write[copy_s1_q] &&
                    ram_address[copy_s1_q] == index_s1)
   else $error("lookup read not presented to its copy");
 
   a_maintain_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    maintain_enable |-> ram_enable[!active_q] &&
                    ram_address[!active_q] == maintain_address &&
                    ram_write[!active_q] == (write_new || write_copy))
   else $error("maintenance access not presented to the inactive copy");
 
   a_flip_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) write_new |=> !maintain_enable)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_new |=> !maintain_enable)
   else $error("maintenance in the cycle after a copy switch");
 
   // A commit writes one copy, waits a cycle, then writes the other
   a_commit_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n) write_new |=> ##1 write_copy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_new |=> ##1 write_copy)
   else $error("second copy not written two cycles after the first");
 
   a_commit_result :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_valid && rate_tag.commit |-> write_new)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rate_valid && rate_tag.commit |-> write_new)
   else $error("commit rate result outside its commit");
 
   a_commit_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    regs_table_write |-> !commit_pending_q || commit_start)
   else $error("a waiting commit is overwritten");
 
   a_sweep_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    sweep_start |-> commit_state_q == 2'd0 && !commit_start)
   else $error("sweep job during a commit");
 

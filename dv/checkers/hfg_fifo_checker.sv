@@ -17,6 +17,12 @@ module hfg_fifo_checker #(
     input logic               empty
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   logic [WIDTH-1:0] model[$];
   logic [WIDTH-1:0] model_front;
   int unsigned model_count;
@@ -39,36 +45,38 @@ module hfg_fifo_checker #(
 
   // Handshakes
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid && push_ready |-> !full)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push_valid && push_ready |-> !full)
   else $error("push accepted while full");
 
   no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid && pop_ready |-> !empty)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_valid && pop_ready |-> !empty)
   else $error("pop taken while empty");
 
   pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pop_valid && !pop_ready |=> pop_valid && $stable(
       pop_data
   ))
   else $error("head changed before it was taken");
 
   controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_valid, pop_ready}))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
+      {push_valid, pop_ready}
+  ))
   else $error("push valid or pop ready unknown");
 
   // Flags and contents
   flags_match_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       full == (count == COUNT_W'(DEPTH)) && empty == (count == '0) && count <= COUNT_W'(DEPTH))
   else $error("count %0d disagrees with full %b empty %b", count, full, empty);
 
   count_matches_model :
-  assert property (@(posedge clk) disable iff (!rst_n) count == model_count)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count == model_count)
   else $error("count %0d, expected %0d", count, model_count);
 
   head_matches_model :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_data == model_front)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_valid |-> pop_data == model_front)
   else $error("head %h, expected %h", pop_data, model_front);
 
 endmodule

@@ -39,6 +39,12 @@ module hfg_launcher_checker
     input logic                         window_space
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned TIME_W = LT_NS_W + FRAC_W + BYTE_TIME_FRAC_W - FRAC_W;
   localparam int unsigned CHUNK_SHIFT = $clog2(CHUNK_BYTES);
 
@@ -119,7 +125,7 @@ module hfg_launcher_checker
 
   // TX holds a beat until the MAC takes it
   a_tx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       launch_tx_tvalid && !tx_launch_tready |=> launch_tx_tvalid &&
       $stable(
       launch_tx_tdata
@@ -130,39 +136,39 @@ module hfg_launcher_checker
   ));
 
   a_tx_keep :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       launch_tx_tvalid && !launch_tx_tlast |-> launch_tx_tkeep == '1);
 
   // No first beat before its booked start
   a_no_early_start :
-  assert property (@(posedge clk) disable iff (!rst_n) first_presented_q |-> !bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) first_presented_q |-> !bt_before(
       now, start_q
   ));
 
   // A first beat taken more than a period after its start is counted late
   a_late_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) first_accept && bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) first_accept && bt_before(
       start_q, now_previous_q
   ) |=> launch_stats_event.late_launch);
 
   a_late_only_when_late :
-  assert property (@(posedge clk) disable iff (!rst_n) first_accept && !bt_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) first_accept && !bt_before(
       start_q, now_previous_q
   ) |=> !launch_stats_event.late_launch || launch_stats_event.late_drop);
 
   // One frame at a time
   a_one_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> !frame_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch |-> !frame_open_q);
 
   a_follower_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> frame_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) go |-> frame_open_q);
 
   a_launch_with_head :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch |-> head_valid);
 
   // Follower beats of a cut-through frame keep their pacing
   a_pacing :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       go
   ) && cut_through_q |-> fine(
       time_launch_lt
@@ -170,48 +176,48 @@ module hfg_launcher_checker
 
   // Chunks of a stored frame end exactly at its last chunk
   a_chunk_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       chunk_pop && chunk_valid && !head.cut_through |->
       chunk_last == (chunk_index_q == chunk_last_index));
 
   a_chunk_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_stored && chunk_valid |-> chunk_pop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain_stored && chunk_valid |-> chunk_pop);
 
   a_stored_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (launch || go) && !head.cut_through |-> beat.last == (beat_index == head.last_beat));
 
   // Every departure taken is retired once
   a_held_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q >= 0 && held_q <= QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_q >= 0 && held_q <= QUEUE_DEPTH);
 
   a_retire_held :
-  assert property (@(posedge clk) disable iff (!rst_n) retire |-> head_valid && held_q > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) retire |-> head_valid && held_q > 0);
 
   a_head_held :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (held_q > 0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_valid == (held_q > 0));
 
   // A frame dropped with a bad tail is reported once
   a_bad_tail_drop_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       launch_stats_event.ct_bad_tail_drop |=> !launch_stats_event.ct_bad_tail_drop);
 
   // Requests and the tap
   a_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       launch_buffer_read_valid && !buffer_launch_read_ready |=> launch_buffer_read_valid &&
       $stable(
       launch_buffer_read
   ));
 
   a_attach_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_buffer_tap_attach |-> tap_idle);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch_buffer_tap_attach |-> tap_idle);
 
   a_discard_attached :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_buffer_tap_discard |-> !tap_idle);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch_buffer_tap_discard |-> !tap_idle);
 
   a_tap_ready_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       launch_buffer_tap_ready |-> window_space && !tap_idle);
 
 endmodule

@@ -27,6 +27,12 @@ module hfg_mode_select_checker
     input logic                             desc_context_full
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned DECISION_LATENCY = 5;
   localparam int unsigned RESULT_LATENCY = 4;
 
@@ -43,12 +49,14 @@ module hfg_mode_select_checker
 
   // One decision per cycle at most
   one_decision_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mode_buffer_decision_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      mode_buffer_decision_valid
+  ))
   else $error("several header decisions in one cycle");
 
   // Header requests
   header_from_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_booker_header_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mode_booker_header_valid |-> $past(
       class_mode_desc_valid
   ) && $past(
       class_mode_desc.status.ct_allowed
@@ -62,17 +70,17 @@ module hfg_mode_select_checker
   else $error("header request does not match the descriptor before it");
 
   header_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode_booker_header_valid |-> ##RESULT_LATENCY booker_mode_header_result_valid)
   else $error("header result missing");
 
   context_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) class_mode_desc_valid |-> !desc_context_full)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) class_mode_desc_valid |-> !desc_context_full)
   else $error("frame context queue of ingress %0d full", $sampled(class_mode_desc.ingress));
 
   // Release handshake
   release_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode_buffer_release_valid && !buffer_mode_release_ready |=>
       mode_buffer_release_valid && $stable(
       mode_buffer_release
@@ -80,7 +88,7 @@ module hfg_mode_select_checker
   else $error("release changed before it was taken");
 
   controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {
         class_mode_desc_valid,
         buffer_mode_tail_valid,
@@ -98,7 +106,7 @@ module hfg_mode_select_checker
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     // Every frame gets exactly one header decision, a fixed time after its descriptor
     decision_follows :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         class_mode_desc_valid && class_mode_desc.ingress == port_t'(port) |->
         ##DECISION_LATENCY (mode_buffer_decision_valid[port] &&
         mode_buffer_decision[port].seq == $past(
@@ -107,7 +115,7 @@ module hfg_mode_select_checker
     else $error("ingress %0d: frame without a header decision", port);
 
     decision_has_frame :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_buffer_decision_valid[port] && cycles_q > DECISION_LATENCY |->
         $past(
         class_mode_desc_valid && class_mode_desc.ingress == port_t'(port), DECISION_LATENCY
@@ -115,7 +123,7 @@ module hfg_mode_select_checker
     else $error("ingress %0d: header decision without a frame", port);
 
     cut_through_granted :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_buffer_decision_valid[port] && mode_buffer_decision[port].cut_through |->
         booker_mode_header_result_valid && booker_mode_header_result.granted &&
         booker_mode_header_result.ingress == port_t'(port) &&
@@ -124,7 +132,7 @@ module hfg_mode_select_checker
 
     // Tail records and requests
     tail_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         buffer_mode_tail_valid[port] && !mode_buffer_tail_ready[port] |=>
         buffer_mode_tail_valid[port] && $stable(
         buffer_mode_tail[port]
@@ -132,18 +140,18 @@ module hfg_mode_select_checker
     else $error("ingress %0d: tail record changed before it was taken", port);
 
     tail_ready_with_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_buffer_tail_ready[port] |-> buffer_mode_tail_valid[port])
     else $error("ingress %0d: tail ready without a record", port);
 
     cut_through_not_stored :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_buffer_tail_ready[port] && tail_matched[port] && head_cut_through[port] |->
         !buffer_mode_tail[port].stored)
     else $error("ingress %0d: cut-through frame came back stored", port);
 
     request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_booker_tail_valid[port] && !booker_mode_tail_ready[port] |=>
         mode_booker_tail_valid[port] && $stable(
         mode_booker_tail[port]
@@ -151,7 +159,7 @@ module hfg_mode_select_checker
     else $error("ingress %0d: tail request changed before it was taken", port);
 
     request_from_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_booker_tail_valid[port] |-> mode_booker_tail[port].ingress == port_t'(port) &&
         !mode_booker_tail[port].header && 32'(mode_booker_tail[port].length) >= MIN_FRAME_BYTES)
     else $error("ingress %0d: malformed tail request", port);

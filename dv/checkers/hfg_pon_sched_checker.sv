@@ -16,6 +16,12 @@ module hfg_pon_sched_checker
     input logic       pon_stats_skip
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   typedef logic [TS_NS_W-1:0] ts_ns_t;
 
   ts_ns_t now_ns_q;
@@ -55,30 +61,32 @@ module hfg_pon_sched_checker
   else $error("pon_req_valid high in reset");
 
   a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {pon_req_valid, pon_stats_late, pon_stats_skip, pon_regs_pattern_ready}
   ))
   else $error("PON control output unknown");
 
   a_request_known :
-  assert property (@(posedge clk) disable iff (!rst_n) pon_req_valid |-> !$isunknown(pon_req))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pon_req_valid |-> !$isunknown(
+      pon_req
+  ))
   else $error("PON request unknown while valid");
 
   // Handshake: held while stalled, withdrawn only when LT reaches the burst start
   a_held_while_stalled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pon_req_valid && !pon_req_ready && !expiring |=> pon_req_valid && $stable(
       pon_req
   ))
   else $error("request changed or dropped while stalled");
 
   a_withdrawn_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pon_req_valid && !pon_req_ready && expiring |=> !pon_req_valid && pon_stats_skip)
   else $error("stalled request not withdrawn and counted at its burst start");
 
   a_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n) pon_req_valid |-> ts_before(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pon_req_valid |-> ts_before(
       now_ns_q, pon_req.start.ns
   ))
   else
@@ -86,21 +94,21 @@ module hfg_pon_sched_checker
 
   // Late count follows every handshake exactly
   a_late_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pon_req_valid && pon_req_ready |=> pon_stats_late == $past(
       late_now
   ))
   else $error("late count disagrees with the lead rule");
 
   a_late_only_on_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) pon_stats_late |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pon_stats_late |-> $past(
       pon_req_valid && pon_req_ready
   ))
   else $error("late counted without a handshake");
 
   // Commits only while the scheduler is ready
   a_commit_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_pon_pattern_write |-> pon_regs_pattern_ready)
   else $error("pattern commit while a commit is in progress");
 

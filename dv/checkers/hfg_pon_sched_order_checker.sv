@@ -18,6 +18,12 @@ module hfg_pon_sched_order_checker
     input lt_t                                                         advance_start
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned N = NUM_PON_PATTERNS;
   localparam int unsigned LT_W = LT_NS_W + FRAC_W;
 
@@ -81,31 +87,31 @@ module hfg_pon_sched_order_checker
   end
 
   a_select_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select_onehot))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(select_onehot))
   else $error("selection is not one-hot: %b", select_onehot);
 
   a_select_winner :
-  assert property (@(posedge clk) disable iff (!rst_n) select_fire |-> select_onehot != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) select_fire |-> select_onehot != '0)
   else $error("candidates but no winner");
 
   a_select_earliest :
-  assert property (@(posedge clk) disable iff (!rst_n) select_fire |-> earliest)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) select_fire |-> earliest)
   else $error("pattern %0d selected ahead of an earlier candidate", winner);
 
   a_pattern_order :
-  assert property (@(posedge clk) disable iff (!rst_n) select_fire |-> after_last)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) select_fire |-> after_last)
   else $error("pattern %0d selected with a start not after its previous one", winner);
 
   a_order_antisymmetric :
-  assert property (@(posedge clk) disable iff (!rst_n) antisymmetric)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) antisymmetric)
   else $error("order matrix is not antisymmetric");
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit_apply && advance2_valid_q))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(commit_apply && advance2_valid_q))
   else $error("commit and advance write in one cycle");
 
   a_advance_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       advance2_valid_q |-> advance_start == advance_expected)
   else
     $error(

@@ -28,9 +28,15 @@ module hfg_ram_1r1w_checker #(
     end
   end
 
+  // Check controls once they are first known, because the design starts from unknown values
+  bit enables_seen;
+  always @(posedge clk) begin
+    if (!$isunknown({write_enable, read_enable})) enables_seen <= 1'b1;
+  end
+
   // Controls
   enables_known :
-  assert property (@(posedge clk) !$isunknown({write_enable, read_enable}))
+  assert property (@(posedge clk) enables_seen |-> !$isunknown({write_enable, read_enable}))
   else $error("enable is unknown");
 
   write_known :

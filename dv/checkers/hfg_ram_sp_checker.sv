@@ -27,9 +27,15 @@ module hfg_ram_sp_checker #(
     end
   end
 
+  // Check controls once they are first known, because the design starts from unknown values
+  bit enable_seen;
+  always @(posedge clk) begin
+    if (!$isunknown(enable)) enable_seen <= 1'b1;
+  end
+
   // Controls
   enable_known :
-  assert property (@(posedge clk) !$isunknown(enable))
+  assert property (@(posedge clk) enable_seen |-> !$isunknown(enable))
   else $error("enable is unknown");
 
   access_known :

@@ -23,6 +23,12 @@ module hfg_regs_checker
     input logic                  regs_booker_window_commit
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Longest wait: a counter read takes six cycles after the setup phase, a flow commit eight
   localparam int unsigned MAX_WAIT = 8;
 
@@ -39,11 +45,11 @@ module hfg_regs_checker
 
   // Master: setup is followed by access, and the access holds until ready
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    apb_psel && !apb_penable |=> apb_psel && apb_penable);
 
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    apb_psel && apb_penable && !apb_pready |=>
                    apb_psel && apb_penable && $stable(
       apb_paddr
@@ -55,10 +61,10 @@ module hfg_regs_checker
 
   // Slave: ready only in an access phase, for one cycle, and in bounded time
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apb_pready |-> apb_psel && apb_penable);
 
   a_ready_single :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apb_pready |=> !apb_pready);
 
   assign commit_access = apb_pwrite && (({apb_paddr[APB_ADDR_W-1:2], 2'b00} == ADDR_PON_COMMIT) ||
                                         ({apb_paddr[APB_ADDR_W-1:2], 2'b00} == ADDR_WINDOW_COMMIT));
@@ -74,20 +80,20 @@ module hfg_regs_checker
   end
 
   a_ready_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    wait_count_q <= (commit_access ? MAX_COMMIT_WAIT : MAX_WAIT));
 
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apb_pslverr |-> apb_pready);
 
   a_read_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready && !apb_pwrite |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apb_pready && !apb_pwrite |-> !$isunknown(
       apb_prdata
   ));
 
   // Outputs to the other units
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {
         irq,
         regs_class_flow_write,
@@ -101,25 +107,25 @@ module hfg_regs_checker
 
   // Flow commits are one cycle long and at least FLOW_COMMIT_SPACING cycles apart
   a_flow_write_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    regs_class_flow_write |=> !regs_class_flow_write [* FLOW_COMMIT_SPACING - 1]);
 
   // A PON commit is one cycle long and presented only while the scheduler is ready
   a_pon_write_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    regs_pon_pattern_write |-> pon_regs_pattern_ready);
 
   a_pon_write_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    regs_pon_pattern_write |=> !regs_pon_pattern_write);
 
   // The booker takes window writes and commits at least two cycles apart
   a_window_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    regs_booker_window_write || regs_booker_window_commit |=>
                    !(regs_booker_window_write || regs_booker_window_commit));
 
   a_load_step_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(regs_time_tod_load && regs_time_tod_step));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(regs_time_tod_load && regs_time_tod_step));
 
 endmodule

@@ -25,6 +25,12 @@ module hfg_time_base_checker
     input tod_t       time_tod
 );
 
+  // Check only after the first reset, because the design starts from unknown values
+  bit reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned SETUP = LAUNCH_SETUP_CYCLES;
   localparam int unsigned LINEAR_W = 128;
 
@@ -67,7 +73,7 @@ module hfg_time_base_checker
   end
 
   a_split_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    lt_lead == lt_t'(reference_q[FINE_LT_W-1:HIDDEN_W]));
 
   // Count cycles since reset, because registers hold still in reset and $past reaches into it
@@ -81,27 +87,28 @@ module hfg_time_base_checker
 
   // LT never steps and advances by less than the largest increment
   a_lt_next :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q != '0 |-> time_lt == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running_q != '0 |-> time_lt == $past(
       time_lt_next
   ));
 
   a_lt_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (time_lt_next - time_lt) != '0 &&
                    (time_lt_next - time_lt) < INCR_LIMIT);
 
   a_setup_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    running_q >= 3'(SETUP) |-> time_bt_now == $past(
       time_bt_setup, SETUP
   ));
 
   a_period_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) time_bt_period != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) time_bt_period != '0);
 
   // ToD nanoseconds stay inside the second
   a_tod_ns_range :
-  assert property (@(posedge clk) time_tod.ns < TOD_NS_W'(NS_PER_SECOND));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   time_tod.ns < TOD_NS_W'(NS_PER_SECOND));
 
   // ToD advances with LT except where a load or step lands
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,7 +134,7 @@ module hfg_time_base_checker
   end
 
   a_tod_follows_lt :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    change_history_q == '0 && !load_arm_q && !step_arm_q |-> tod_delta == lt_delta);
 
   // Conversion requests: one outstanding in all, each answer to the requester that asked
@@ -156,32 +163,32 @@ module hfg_time_base_checker
   end
 
   a_convert_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    !(regs_accept && pon_accept) &&
                    !((regs_accept || pon_accept) && (regs_waiting_q || pon_waiting_q)));
 
   a_regs_answer_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) time_regs_convert_valid |-> regs_waiting_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) time_regs_convert_valid |-> regs_waiting_q);
 
   a_pon_answer_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) time_pon_convert_valid |-> pon_waiting_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) time_pon_convert_valid |-> pon_waiting_q);
 
   // On a tie the requester not served last goes first
   a_convert_tie_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    regs_time_convert_valid && pon_time_convert_valid &&
                    (regs_accept || pon_accept) |-> (pon_accept == pon_first_q));
 
   // Requesters hold their request until it is taken
   a_regs_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    regs_time_convert_valid && !time_regs_convert_ready |=>
                    regs_time_convert_valid && $stable(
       regs_time_convert_tod
   ));
 
   a_pon_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    pon_time_convert_valid && !time_pon_convert_ready |=>
                    pon_time_convert_valid && $stable(
       pon_time_convert_tod

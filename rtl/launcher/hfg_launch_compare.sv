@@ -3,7 +3,8 @@ module hfg_launch_compare
   import hfg_pkg::*;
   import hfg_launch_pkg::*;
 #(
-    parameter bit STRICT = 1'b0
+    parameter bit STRICT = 1'b0,
+    parameter bit RECENT = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -42,6 +43,9 @@ module hfg_launch_compare
   // Order both candidate targets against the next cycle's time, one cycle ahead
   // The full-width compare is registered, so the launch decision only waits for a short
   // compare of the low bits, which is exact while the target is less than 128 ns ahead.
+  // With RECENT set a target counts as past only within a quarter range behind. An open
+  // guard limit sits just under half a range after its start, so against a time still
+  // before the start it would otherwise wrap into the past.
   assign now_negated = ~time_compare_bt_next;
   assign stay_difference = prefix_sum(word_t'(port_compare_stay), word_t'(now_negated), 1'b1);
   assign move_difference = prefix_sum(word_t'(port_compare_move), word_t'(now_negated), 1'b1);
@@ -54,9 +58,9 @@ module hfg_launch_compare
       move_near_q <= 1'b0;
       retired_q   <= 1'b0;
     end else begin
-      stay_past_q <= stay_difference[BT_W-1];
+      stay_past_q <= stay_difference[BT_W-1] && (!RECENT || stay_difference[BT_W-2]);
       stay_near_q <= stay_difference[BT_W-1:NEAR_W-1] == '0;
-      move_past_q <= move_difference[BT_W-1];
+      move_past_q <= move_difference[BT_W-1] && (!RECENT || move_difference[BT_W-2]);
       move_near_q <= move_difference[BT_W-1:NEAR_W-1] == '0;
       retired_q   <= port_compare_retire;
     end

@@ -35,7 +35,8 @@ module hfg_launch_port
     output logic            [   BEAT_W-1:0] launch_tx_tdata,
     output logic            [   KEEP_W-1:0] launch_tx_tkeep,
     output logic                            launch_tx_tlast,
-    output launcher_event_t                 launch_stats_event
+    output launcher_event_t                 launch_stats_event,
+    output port_t                           launch_stats_ingress
 );
 
   typedef enum logic [1:0] {
@@ -161,6 +162,7 @@ module hfg_launch_port
   logic                              out_stomp;
   launcher_event_t                   event_d;
   launcher_event_t                   event_q;
+  port_t                             event_ingress_q;
 
   // Queue departures
   hfg_launch_queue queue (
@@ -211,7 +213,8 @@ module hfg_launch_port
 
   /* verilator lint_off PINCONNECTEMPTY */
   hfg_launch_compare #(
-      .STRICT(1'b1)
+      .STRICT(1'b1),
+      .RECENT(1'b1)
   ) guard_compare (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -593,6 +596,12 @@ module hfg_launch_port
     end
   end
 
-  assign launch_stats_event = event_q;
+  // Keep the ingress of a dropped cut-through frame, whose counter belongs to that port
+  always_ff @(posedge clk) begin
+    if (event_d.ct_bad_tail_drop) event_ingress_q <= head.ingress;
+  end
+
+  assign launch_stats_event   = event_q;
+  assign launch_stats_ingress = event_ingress_q;
 
 endmodule

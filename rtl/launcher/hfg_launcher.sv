@@ -39,7 +39,9 @@ module hfg_launcher
     output launcher_event_t [NUM_PORTS-1:0]             launch_stats_event
 );
 
-  latency_t [NUM_PORTS-1:0] ingress_latency;
+  latency_t        [NUM_PORTS-1:0] ingress_latency;
+  launcher_event_t [NUM_PORTS-1:0] port_event;
+  port_t           [NUM_PORTS-1:0] port_event_ingress;
 
   // Gather the ingress latencies
   always_comb begin
@@ -83,8 +85,22 @@ module hfg_launcher
         .launch_tx_tdata            (launch_tx_tdata[port]),
         .launch_tx_tkeep            (launch_tx_tkeep[port]),
         .launch_tx_tlast            (launch_tx_tlast[port]),
-        .launch_stats_event         (launch_stats_event[port])
+        .launch_stats_event         (port_event[port]),
+        .launch_stats_ingress       (port_event_ingress[port])
     );
+  end
+
+  // Report a bad-tail drop on the frame's ingress port and every other event on the egress
+  always_comb begin
+    launch_stats_event = port_event;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      launch_stats_event[port].ct_bad_tail_drop = 1'b0;
+    end
+    for (int unsigned egress = 0; egress < NUM_PORTS; egress++) begin
+      if (port_event[egress].ct_bad_tail_drop && int'(port_event_ingress[egress]) < NUM_PORTS) begin
+        launch_stats_event[port_event_ingress[egress]].ct_bad_tail_drop = 1'b1;
+      end
+    end
   end
 
 endmodule

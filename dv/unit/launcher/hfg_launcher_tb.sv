@@ -454,7 +454,7 @@ module hfg_launcher_tb;
       if (stats_event[P].stomp) tx_stomps++;
       if (stats_event[P].late_launch) late_launches++;
       if (stats_event[P].late_drop) late_drops++;
-      if (stats_event[P].ct_bad_tail_drop) bad_tail_drops++;
+      foreach (stats_event[port]) if (stats_event[port].ct_bad_tail_drop) bad_tail_drops++;
     end
   end
 

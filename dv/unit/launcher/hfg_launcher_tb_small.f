@@ -1,7 +1,6 @@
 rtl/build/small/hfg_build_pkg.sv
 rtl/pkg/hfg_pkg.sv
 rtl/common/hfg_fifo.sv
-rtl/common/hfg_crc32.sv
 rtl/launcher/hfg_launch_pkg.sv
 rtl/launcher/hfg_launch_queue.sv
 rtl/launcher/hfg_launch_compare.sv

@@ -1,0 +1,246 @@
+// Booking properties of the formal proofs
+module hfg_formal_props_booker
+  import hfg_pkg::*;
+  import hfg_booker_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           mode_booker_header_valid,
+    input book_req_t                      mode_booker_header,
+    input logic           [NUM_PORTS-1:0] mode_booker_tail_valid,
+    input book_req_t      [NUM_PORTS-1:0] mode_booker_tail,
+    input logic           [NUM_PORTS-1:0] booker_mode_tail_ready,
+    input bt_t                            time_booker_now,
+    input bt_t                            time_booker_setup,
+    input byte_time_t     [NUM_PORTS-1:0] time_booker_byte_time,
+    input config_t                        regs_booker_config
+);
+
+  localparam int unsigned TAGS = 1 << (PORT_W + SEQ_W);
+  localparam int unsigned HEADER_STAGES = 4;
+  localparam int unsigned END_W = BT_W + RESIDUE_W;
+
+  typedef logic [PORT_W+SEQ_W-1:0] tag_t;
+
+  // Header requests of the last cycles, for the cut-through starts
+  logic      [HEADER_STAGES-1:0] header_valid_q;
+  book_req_t [HEADER_STAGES-1:0] header_q;
+
+  // Tail requests taken and not yet booked or dropped, counted by tag because a unit testbench
+  // may reuse a sequence number while an earlier request with it is still open
+  logic      [         TAGS-1:0][2:0] tail_open_q;
+  logic      [         TAGS-1:0] tail_clash_q;
+  bt_t       [         TAGS-1:0] tail_earliest_q;
+  logic      [         TAGS-1:0][2:0] tail_open_next;
+  logic      [         TAGS-1:0] tail_clash_next;
+  logic      [    NUM_PORTS-1:0] tail_take;
+  logic      [    NUM_PORTS-1:0] tail_close;
+  tag_t      [    NUM_PORTS-1:0] tail_close_tag;
+
+  function automatic tag_t tag_of(port_t ingress, seq_t seq);
+    return {ingress, seq};
+  endfunction
+
+  // Shift the header requests along
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_valid_q <= '0;
+    end else begin
+      header_valid_q <= {header_valid_q[HEADER_STAGES-2:0], mode_booker_header_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    header_q <= {header_q[HEADER_STAGES-2:0], mode_booker_header};
+  end
+
+  // Open and close tail requests by ingress port and sequence number
+  assign tail_take = mode_booker_tail_valid & booker_mode_tail_ready;
+
+  always_comb begin
+    tail_open_next  = tail_open_q;
+    tail_clash_next = tail_clash_q;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (tail_take[port]) begin
+        if (tail_open_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] !=
+            '0) begin
+          tail_clash_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] =
+              1'b1;
+        end
+        tail_open_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] =
+            tail_open_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] + 1'b1;
+      end
+    end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (tail_close[port] && tail_open_next[tail_close_tag[port]] != '0) begin
+        tail_open_next[tail_close_tag[port]] = tail_open_next[tail_close_tag[port]] - 1'b1;
+      end
+    end
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      if (tail_open_next[tag] == '0) begin
+        tail_clash_next[tag] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_open_q  <= '0;
+      tail_clash_q <= '0;
+    end else begin
+      tail_open_q  <= tail_open_next;
+      tail_clash_q <= tail_clash_next;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (tail_take[port]) begin
+          tail_earliest_q[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] <=
+              mode_booker_tail[port].earliest;
+        end
+      end
+    end
+  end
+
+  // Bookings of each egress port, taken where the calendar writes its departure queue
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic             push;
+    logic             book_tail;
+    logic             drop;
+    departure_t       departure;
+    fine_t            finish;
+    book_req_t        dropped;
+    logic             booked_q;
+    bt_t              end_q;
+    logic             byte_time_moved_q;
+    logic [END_W-1:0] frame_time;
+    logic             header_found;
+    bt_t              header_earliest;
+
+    assign push = g_calendar[port].calendar.push;
+    assign book_tail = g_calendar[port].calendar.book_tail;
+    assign drop = g_calendar[port].calendar.drop;
+    assign departure = g_calendar[port].calendar.departure;
+    assign dropped = g_calendar[port].calendar.picked_request;
+    assign finish = book_tail ? g_calendar[port].calendar.tail_finish :
+        g_calendar[port].calendar.header_finish;
+
+    // Close the tail request of a frame booked or dropped here
+    assign tail_close[port] = (push && book_tail) || drop;
+    assign tail_close_tag[port] = drop ? tag_of(dropped.ingress, dropped.seq) :
+        tag_of(departure.ingress, departure.seq);
+
+    // Remember where the last booking ends, and let it go once it lies in the past
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        booked_q <= 1'b0;
+        end_q <= '0;
+      end else if (push) begin
+        booked_q <= 1'b1;
+        end_q <= finish[FINE_W-1-:BT_W];
+      end else if (bt_before(end_q, time_booker_now)) begin
+        end_q <= time_booker_now;
+      end
+    end
+
+    // Note a byte time change, after which the duration of a queued request is not known here
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        byte_time_moved_q <= 1'b0;
+      end else if (time_booker_byte_time[port] != $past(time_booker_byte_time[port])) begin
+        byte_time_moved_q <= 1'b1;
+      end
+    end
+
+    assign frame_time = END_W'((END_W'(departure.length) + END_W'(
+        regs_booker_config.port[port].overhead)) * END_W'(time_booker_byte_time[port]));
+
+    // Find the header request of a cut-through booking
+    always_comb begin
+      header_found = 1'b0;
+      header_earliest = '0;
+      for (int unsigned stage = 0; stage < HEADER_STAGES; stage++) begin
+        if (header_valid_q[stage] && header_q[stage].ingress == departure.ingress &&
+            header_q[stage].seq == departure.seq && header_q[stage].egress == port_t'(port)) begin
+          header_found = 1'b1;
+          header_earliest = header_q[stage].earliest;
+        end
+      end
+    end
+
+    // No two bookings on a port overlap
+    booking_after_last :
+    assert property (@(posedge clk) disable iff (!rst_n) push && booked_q |-> !bt_before(
+        departure.start, end_q
+    ))
+    else
+      $error(
+          "port %0d: booking at %h overlaps the one ending at %h",
+          port,
+          $sampled(
+              departure.start
+          ),
+          $sampled(
+              end_q
+          )
+      );
+
+    booking_covers_frame :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push && !byte_time_moved_q |-> finish >= (END_W'(departure.start) << RESIDUE_W) +
+        frame_time && finish < (END_W'(departure.start) << RESIDUE_W) + frame_time +
+        (END_W'(1) << RESIDUE_W))
+    else $error("port %0d: booking end %h does not cover its frame", port, $sampled(finish));
+
+    // Nothing departs before its arrival time plus the minimum latency
+    store_forward_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push && book_tail |-> !bt_before(
+        departure.start, time_booker_now + latency_to_bt(regs_booker_config.min_latency)
+    ) && (tail_clash_q[tail_close_tag[port]] || !bt_before(
+        departure.start, tail_earliest_q[tail_close_tag[port]]
+    )))
+    else
+      $error(
+          "port %0d: store-and-forward booking at %h before now plus the minimum latency",
+          port,
+          $sampled(
+              departure.start
+          )
+      );
+
+    cut_through_on_arrival :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push && !book_tail |-> header_found && departure.start == header_earliest &&
+        !bt_before(
+        departure.start, time_booker_setup
+    ))
+    else
+      $error(
+          "port %0d: cut-through booking at %h is not its arrival plus the cut-through latency",
+          port,
+          $sampled(
+              departure.start
+          )
+      );
+
+    // Every frame taken leaves as one booking or one drop
+    booked_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tail_close[port] |-> tail_open_q[tail_close_tag[port]] != '0 || (drop && tail_take[
+        dropped.ingress] && mode_booker_tail[dropped.ingress].seq == dropped.seq))
+    else $error("port %0d: frame booked or dropped without an open request", port);
+  end
+
+endmodule
+
+bind hfg_booker hfg_formal_props_booker formal_props_booker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .mode_booker_header_valid(mode_booker_header_valid),
+    .mode_booker_header      (mode_booker_header),
+    .mode_booker_tail_valid  (mode_booker_tail_valid),
+    .mode_booker_tail        (mode_booker_tail),
+    .booker_mode_tail_ready  (booker_mode_tail_ready),
+    .time_booker_now         (time_booker_now),
+    .time_booker_setup       (time_booker_setup),
+    .time_booker_byte_time   (time_booker_byte_time),
+    .regs_booker_config      (regs_booker_config)
+);
