@@ -1,0 +1,7 @@
+-f dv/macro_models.f
+-f rtl/hfg_small.f
+-f dv/checkers.f
++incdir+dv/tb
+dv/tb/tb_if.sv
+dv/tb/tb_pkg.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,144 @@
+// Local time model
+
+class tb_time;
+  virtual tb_sys_if sys;
+
+  // First cycle out of reset, in which LT is zero
+  longint      active_cycle = 0;
+  bit          active = 0;
+  longint      reset_cycle = 0;
+
+  // Reset checks start with the first reset and skip cycle 0, in which a design that starts
+  // from random values may not have seen an edge of rst_n yet
+  bit          armed = 0;
+
+  // Increment segments: from cycle seg_cycle[i] on, LT grows by seg_incr[i] (2^-40 ns)
+  longint      seg_cycle[$];
+  tb_time_t    seg_lt[$];
+  bit [63:0]   seg_incr[$];
+  bit [63:0]   nominal_incr;
+
+  // LT checks
+  int          lt_mismatches = 0;
+  bit          check_lt = 1;
+
+  function new(virtual tb_sys_if sys, bit [63:0] nominal_incr);
+    this.sys = sys;
+    this.nominal_incr = nominal_incr;
+  endfunction
+
+  // Reset was released: rst_n is first high in cycle rise_cycle
+  function void start(longint rise_cycle);
+    active_cycle = rise_cycle + 2;
+    active = 1;
+    seg_cycle.delete();
+    seg_lt.delete();
+    seg_incr.delete();
+    seg_cycle.push_back(active_cycle);
+    seg_lt.push_back(0);
+    seg_incr.push_back(nominal_incr);
+  endfunction
+
+  function void stop(longint cycle);
+    active = 0;
+    reset_cycle = cycle;
+  endfunction
+
+  // Change the increment from a given cycle on
+  function void set_incr(longint cycle, bit [63:0] incr);
+    tb_time_t at = lt(cycle);
+    seg_cycle.push_back(cycle);
+    seg_lt.push_back(at);
+    seg_incr.push_back(incr);
+  endfunction
+
+  function bit in_reset(longint cycle);
+    return !active || cycle < active_cycle;
+  endfunction
+
+  // In reset, and past the power-on cycles
+  function bit checked_reset(longint cycle);
+    return armed && cycle > 0 && in_reset(cycle);
+  endfunction
+
+  // LT of a cycle at 2^-40 ns
+  function tb_time_t lt(longint cycle);
+    int i;
+    if (!active || cycle < active_cycle || seg_cycle.size() == 0) return 0;
+    i = seg_cycle.size() - 1;
+    while (i > 0 && seg_cycle[i] > cycle) i--;
+    return seg_lt[i] + tb_time_t'(cycle - seg_cycle[i]) * tb_time_t'(seg_incr[i]);
+  endfunction
+
+  function tb_time_t period();
+    return tb_time_t'(seg_incr.size() ? seg_incr[$] : nominal_incr);
+  endfunction
+
+  // Time value in the exported format
+  static function ts_t to_ts(tb_time_t t);
+    ts_t value;
+    value.ns = t[TB_TIME_FRAC+:TS_NS_W];
+    value.frac = t[TB_TIME_FRAC-1-:TS_FRAC_W];
+    return value;
+  endfunction
+
+  // Booking time resolution (2^-24 ns)
+  static const tb_time_t BT_UNIT = tb_time_t'(1) << (TB_TIME_FRAC - BT_FRAC_W);
+
+  // Truncate to booking time resolution
+  static function tb_time_t floor_bt(tb_time_t t);
+    return (t >> (TB_TIME_FRAC - BT_FRAC_W)) << (TB_TIME_FRAC - BT_FRAC_W);
+  endfunction
+
+  static function tb_time_t ceil_bt(tb_time_t t);
+    tb_time_t f = floor_bt(t);
+    return (f == t) ? t : f + (tb_time_t'(1) << (TB_TIME_FRAC - BT_FRAC_W));
+  endfunction
+
+  // Latency register (2^-16 ns) as model time
+  static function tb_time_t from_latency(latency_t value);
+    return tb_time_t'(value) << (TB_TIME_FRAC - LATENCY_FRAC_W);
+  endfunction
+
+  // First cycle at or after from whose LT, at booking resolution, is at or after t there
+  function longint first_cycle_at(tb_time_t t, longint from);
+    longint c = from;
+    tb_time_t target = floor_bt(t);
+    while (floor_bt(lt(c)) < target) c++;
+    return c;
+  endfunction
+
+  // First cycle at or after from whose exact LT is at or after t
+  function longint first_cycle_reaching(tb_time_t t, longint from);
+    longint c = from;
+    while (lt(c) < t) c++;
+    return c;
+  endfunction
+
+  // One increment rounded up to booking resolution, as the PTP rule uses it
+  function tb_time_t period_bt();
+    return ceil_bt(period());
+  endfunction
+
+  static function string show(tb_time_t t);
+    return $sformatf("%0d.%06d ns", t >> TB_TIME_FRAC,
+                     ((t & (TB_NS - 1)) * 1000000) >> TB_TIME_FRAC);
+  endfunction
+
+  // Compare the exported LT with the model, once per cycle
+  task run();
+    forever begin
+      @(posedge sys.clk);
+      if (check_lt && active && sys.cycle >= active_cycle && sys.rst_n === 1'b1) begin
+        ts_t expected = to_ts(lt(sys.cycle));
+        if (sys.mac_lt !== expected) begin
+          lt_mismatches++;
+          if (lt_mismatches <= 5)
+            tb_log::error($sformatf("time_base: mac_lt %0d.%04h in cycle %0d, expected %0d.%04h",
+                                    sys.mac_lt.ns, sys.mac_lt.frac, sys.cycle - active_cycle,
+                                    expected.ns, expected.frac));
+        end
+      end
+    end
+  endtask
+endclass

@@ -1,0 +1,146 @@
+// TX MAC model
+
+typedef class tb_scoreboard;
+
+// One frame as seen on TX
+class tb_capture;
+  int           egress;
+  byte unsigned data[$];
+  longint       present_cycle;
+  longint       accept_cycle;
+  tb_time_t     present_lt;
+  tb_time_t     accept_lt;
+  bit           met_busy_mac;
+  int           underruns;
+  longint       beat_cycle[$];
+endclass
+
+class tb_tx_mac;
+  virtual tb_tx_if  vif;
+  virtual tb_sys_if sys;
+  tb_time           time_model;
+  tb_scoreboard     scoreboard;
+  int               port;
+
+  // Paced at line rate, or ready in every cycle
+  bit               every_cycle = 0;
+  tb_time_t         byte_time = 40'h51_EB85_1EB9;
+  int               overhead = 20;
+
+  // Frame being captured
+  tb_capture        current;
+  int               beats;
+  tb_time_t         frame_start;
+  tb_time_t         wire_free;
+  bit               pending_valid;
+  bit [63:0]        pending_data;
+  bit [7:0]         pending_keep;
+  bit               pending_last;
+
+  // Statistics
+  int               frames = 0;
+  longint           bytes = 0;
+  int               underruns = 0;
+  int               busy_starts = 0;
+
+  function new(int port, virtual tb_tx_if vif, virtual tb_sys_if sys, tb_time time_model);
+    this.port = port;
+    this.vif = vif;
+    this.sys = sys;
+    this.time_model = time_model;
+  endfunction
+
+  // Whether beat index b may be taken in a cycle with the given LT
+  function bit can_accept(tb_time_t lt);
+    if (every_cycle) return 1;
+    if (current == null || beats == 0) return lt + time_model.period() >= wire_free;
+    return lt >= frame_start + tb_time_t'(8 * (beats - 1)) * byte_time;
+  endfunction
+
+  task run();
+    vif.tready <= 1'b0;
+    wire_free = 0;
+    forever begin
+      longint cycle;
+      tb_time_t lt;
+      @(posedge sys.clk);
+      cycle = sys.cycle;
+      lt = time_model.lt(cycle);
+
+      // Reset: nothing may leave, a partial frame is lost
+      if (sys.rst_n !== 1'b1 || time_model.in_reset(cycle)) begin
+        if (vif.tvalid === 1'b1 && time_model.checked_reset(cycle))
+          tb_log::error($sformatf("tx%0d: tx_tvalid high during reset in cycle %0d", port, cycle));
+        current = null;
+        pending_valid = 0;
+        wire_free = 0;
+        vif.tready <= !time_model.in_reset(cycle + 1) && sys.rst_n === 1'b1;
+        continue;
+      end
+
+      // Stable while stalled
+      if (pending_valid) begin
+        if (vif.tvalid !== 1'b1)
+          tb_log::error($sformatf("tx%0d: tx_tvalid dropped while stalled in cycle %0d", port,
+                                  cycle));
+        else if (vif.tdata !== pending_data || vif.tkeep !== pending_keep ||
+                 vif.tlast !== pending_last)
+          tb_log::error($sformatf("tx%0d: beat changed while stalled in cycle %0d", port, cycle));
+      end
+
+      if (vif.tvalid === 1'b1) begin
+        // Start of a frame
+        if (current == null) begin
+          current = new();
+          current.egress = port;
+          current.present_cycle = cycle;
+          current.present_lt = lt;
+          beats = 0;
+        end
+        if (!pending_valid) current.beat_cycle.push_back(cycle);
+
+        if (vif.tready === 1'b1) begin
+          bit [7:0] keep = vif.tkeep;
+          int count = 0;
+          if (beats == 0) begin
+            current.accept_cycle = cycle;
+            current.accept_lt = lt;
+            current.met_busy_mac = !every_cycle && (lt < wire_free);
+            frame_start = lt;
+          end else if (!every_cycle && lt > frame_start + tb_time_t'(8 * beats + 8) * byte_time +
+                                                         time_model.period()) begin
+            current.underruns++;
+            underruns++;
+          end
+
+          // Contiguous keep, full except on the last beat
+          while (count < 8 && keep[count]) count++;
+          if (count == 0 || (keep >> count) != 0)
+            tb_log::error($sformatf("tx%0d: tkeep %02h not contiguous in cycle %0d", port, keep,
+                                    cycle));
+          if (vif.tlast !== 1'b1 && keep != 8'hFF)
+            tb_log::error($sformatf("tx%0d: tkeep %02h on a beat that is not last", port, keep));
+          for (int i = 0; i < count; i++) current.data.push_back(vif.tdata[8*i+:8]);
+          beats++;
+          pending_valid = 0;
+
+          if (vif.tlast === 1'b1) begin
+            wire_free = frame_start + tb_time_t'(current.data.size() + overhead) * byte_time;
+            frames++;
+            bytes += current.data.size();
+            if (current.met_busy_mac) busy_starts++;
+            if (scoreboard != null) scoreboard.tx_frame(current);
+            current = null;
+          end
+        end else begin
+          pending_valid = 1;
+          pending_data = vif.tdata;
+          pending_keep = vif.tkeep;
+          pending_last = vif.tlast;
+        end
+      end else pending_valid = 0;
+
+      vif.tready <= can_accept(time_model.lt(cycle + 1));
+    end
+  endtask
+endclass
