@@ -128,7 +128,9 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
      - Each ingress has two tap readers with their own read pointers. A chunk is freed only when
        every reader of its frame and the writer are done with it. Cut-through is not requested when
        no tap reader of the ingress is free.
-     - ``top_ct_rates`` (jumbo to a slower egress followed by a cut-through frame to another port)
+     - Not run yet. ``top_ct_rates`` covers cut-through between ports of different byte times with
+       spaced frames only. A test of a jumbo to a slower egress followed at once by a cut-through
+       frame to another port is listed as a known issue.
    * - 15
      - Byte times rounded up to 2^-24 ns made every booking 0.164 ppm long, so a port at full line
        rate gained backlog until the buffer overflowed after about 17 minutes.

@@ -71,8 +71,54 @@ large build for ASAP7 at the slow corner and `make formal` runs the proofs. Test
 
 ## Measured results
 
-RESULTS
+Every figure below was measured in this repository with the make target named beside it. The
+targets are the requirements' figures.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Cut-through first-byte latency, RX first beat to TX first beat | at most 24 cycles | 23 cycles (36 frames, 64 to 128 bytes) | `make test TESTS=top_latency` |
+| Time base error after 10^6 cycles at +200 ppm | within 0.1 ns | 3.4e-7 ns | `make test TESTS=regs_unit` |
+| Correction accuracy, all ports at 95 % load, frequency word swept over +-200 ppm | within 1 LSB of 2^-16 ns | not measured yet | none yet |
+| Protected latency variation, best-effort load 0 to 100 % | at most 1 cycle | not measured yet | none yet |
+| Line rate on all ports, 64, 65, 128, 1,518 and 9,600 bytes, phase-aligned | no loss, no late launch | every frame out, 0 late launches | `make test TESTS=top_line_rate` |
+| Large build, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | misses by 9 ps; 1,506,396 cells, 338,240 registers, 441,611 um2 | `make synth` |
+| Small build, the same | 2,353 ps | met with 28 ps to spare | `make synth BUILD=small` |
+| Booker and cell buffer at the formal size, routed | no negative slack, no DRC | met at both corners, 0 unrouted nets, 0 router DRC violations | `make pnr`, `make pnr PNR_UNIT=hfg_cell_buffer` |
+
+The synthesis figures are synthesis's own estimate of the layout. Only the formal-size booker and
+cell buffer have been placed and routed.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line gives the issue and its reason. The failing tests are in `dv/known_failing.list` and do
+not fail `make test`.
+
+- `top_random_2` and `top_random_init` fail: a protected tail request that waits for a full
+  protected queue holds every later frame of its ingress at the mode selector, whatever their
+  egress, and past eight such frames the frame context queue overflows and frames are dropped
+  without a count. The mode selector has one tail path per ingress.
+- `cell_buffer_read_same_bank` fails: when short frames (64 to about 112 bytes) from several ports
+  all start in one bank, a reader gets one access to each bank per rotation and reading falls below
+  line rate (0.64 of line rate at 64 bytes). Borrowing unused bank slots and reserving read slots
+  at booking are not built.
+- The large build misses 425 MHz by 9 ps in the synthesis estimate (`make synth`), on booker
+  paths, after two rounds of RTL fixes.
+- The correction-accuracy and latency-variation targets have no test yet, nor the top-level corner
+  cases of a booking across a seconds rollover or a phase step, a jumbo best-effort frame before a
+  window, an admin table switch while frames are booked, and back-to-back Sync frames at 95 % load.
+  The window rules are tested in the booker's unit testbench only.
+- No test yet sends a cut-through jumbo to a slower egress followed at once by a cut-through frame
+  of the same ingress to another port, the case that the second tap reader of each ingress is for.
+- The PON scheduler and its OLT model are tested at unit level only. No top-level test programs
+  patterns or takes upstream bursts.
+- Coverage (90 % of lines and branches) is not measured yet, and the SymbiYosys proofs
+  (`make formal`) are not part of the test command.
+- Frames under about 46 bytes back to back at line rate outrun the lookup slots. Past 63 waiting
+  frames on one port a descriptor is lost, because runts get a sequence number like any frame.
+- The staging buffer holds at most 16 frames per ingress between first beat and tail record. The
+  limit is checked by an assertion, not handled in hardware.
+- Window tables must hold windows in order and apart. The hardware does not check the table.
+- Area is dominated by flops: the cell buffer (staging and reorder slots) is about 704,000 cells
+  and the booker about 378,000. Moving staging and queue entries into RAM is not done.
+- The full builds have not been placed and routed, and no equivalence check or gate-level
+  simulation has been run.
