@@ -785,6 +785,21 @@ module hfg_launcher_tb;
     push_stored(make_frame("mixed stored after", 90, 0), 700.0);
     wait_idle();
 
+    // The first frame holds the tap, so the later two queue up unattached and must attach
+    // from the queue in order once the tap frees.
+    $display("[%0d] cut-through frames queued behind an attached one", cycle);
+    push_cut(make_frame("queued cut-through 1 of 3", 200, -1), 1518);
+    for (int i = 2; i <= 3; i++) begin
+      c = make_frame($sformatf("queued cut-through %0d of 3", i), 120 + 40 * i, -1);
+      c.arrival = cycle - 40;
+      c.dep.cut_through = 1'b1;
+      c.dep.length = 1518;
+      c.dep.start = bt_ahead(150.0 * (i - 1));
+      c.dep.sfd = sfd_before(100.0);
+      push(c);
+    end
+    wait_idle();
+
     // A due time that lags LT by 64 ns or more moves up by 64 ns in the pacer, so its compare
     // modulo 256 ns never takes an overdue beat for a future one.
     $display("[%0d] MAC stalls inside cut-through frames", cycle);

@@ -107,9 +107,7 @@ not fail `make test`.
   cases of a booking across a seconds rollover or a phase step, a jumbo best-effort frame before a
   window, an admin table switch while frames are booked, and back-to-back Sync frames at 95 % load.
   The window rules are tested in the booker's unit testbench only.
-- Mutant M017 (the launcher's search for the oldest cut-through departure still to attach) survives
-  and is waived: no test queues a cut-through departure behind another that has not attached yet.
-  Mutant M021 is waived as a reset value that no output can show, without a proof.
+- Mutant M021 is waived as a reset value that no output can show, without an equivalence proof.
 - No test yet sends a cut-through jumbo to a slower egress followed at once by a cut-through frame
   of the same ingress to another port, the case that the second tap reader of each ingress is for.
 - The PON scheduler and its OLT model are tested at unit level only. No top-level test programs
