@@ -100,7 +100,9 @@ module tb_models;
     for (int i = 0; i < at; i++) library_queue.push_back(library_words[i]);
   endtask
 
+  // Start rst_n high, so the reset that the environment asserts at once is an edge
   initial begin
+    sys.rst_n = 1'b1;
     apb.pready = 1'b0;
   end
 

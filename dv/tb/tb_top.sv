@@ -104,7 +104,9 @@ module tb_top;
   endtask
 
   // Reset state of the remaining pins
+  // Start rst_n high, so the reset that the environment asserts at once is an edge
   initial begin
+    sys.rst_n = 1'b1;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     apb.pon_req_ready = 1'b1;
