@@ -112,8 +112,9 @@ not fail `make test`.
   of the same ingress to another port, the case that the second tap reader of each ingress is for.
 - The PON scheduler and its OLT model are tested at unit level only. No top-level test programs
   patterns or takes upstream bursts.
-- Coverage (90 % of lines and branches) is not measured yet, and the SymbiYosys proofs
-  (`make formal`) are not part of the test command.
+- Coverage (90 % of lines and branches) is not measured yet. The SymbiYosys harnesses of the five
+  properties (`make formal`) are not part of the test command, and their results are not recorded
+  here yet.
 - Frames under about 46 bytes back to back at line rate outrun the lookup slots. Past 63 waiting
   frames on one port a descriptor is lost, because runts get a sequence number like any frame.
 - The staging buffer holds at most 16 frames per ingress between first beat and tail record. The
