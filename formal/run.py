@@ -127,7 +127,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, default=ROOT / "build" / "formal")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=float, default=1800.0, help="seconds per proof")
+    parser.add_argument("--timeout", type=float, default=900.0, help="seconds per proof")
     parser.add_argument("--only", default="", help="comma-separated proof names")
     parser.add_argument("--long", action="store_true",
                         help="also run the induction proofs that take longer than 5 minutes")
@@ -182,7 +182,12 @@ def main():
             if row is None:
                 passed = status == "PASS" and describe(proofs[name]) is not None
                 label = "PASS" if passed else "FAIL"
-                detail = "" if passed else f" ({status}: {reason(log) if log else ''})"
+                if passed:
+                    detail = ""
+                elif status == "TIMEOUT":
+                    detail = f" (undecided after {args.timeout:.0f} s, see {log})"
+                else:
+                    detail = f" ({status}: {reason(log) if log else ''})"
                 print(f"formal: {label} {name}: {depth}, {seconds:.0f} s{detail}", flush=True)
             else:
                 passed = status == "FAIL"

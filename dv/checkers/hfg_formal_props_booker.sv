@@ -3,17 +3,17 @@ module hfg_formal_props_booker
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           mode_booker_header_valid,
-    input book_req_t                      mode_booker_header,
-    input logic           [NUM_PORTS-1:0] mode_booker_tail_valid,
-    input book_req_t      [NUM_PORTS-1:0] mode_booker_tail,
-    input logic           [NUM_PORTS-1:0] booker_mode_tail_ready,
-    input bt_t                            time_booker_now,
-    input bt_t                            time_booker_setup,
-    input byte_time_t     [NUM_PORTS-1:0] time_booker_byte_time,
-    input config_t                        regs_booker_config
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       mode_booker_header_valid,
+    input book_req_t                  mode_booker_header,
+    input logic       [NUM_PORTS-1:0] mode_booker_tail_valid,
+    input book_req_t  [NUM_PORTS-1:0] mode_booker_tail,
+    input logic       [NUM_PORTS-1:0] booker_mode_tail_ready,
+    input bt_t                        time_booker_now,
+    input bt_t                        time_booker_setup,
+    input byte_time_t [NUM_PORTS-1:0] time_booker_byte_time,
+    input config_t                    regs_booker_config
 );
 
   localparam int unsigned TAGS = 1 << (PORT_W + SEQ_W);
@@ -23,19 +23,19 @@ module hfg_formal_props_booker
   typedef logic [PORT_W+SEQ_W-1:0] tag_t;
 
   // Header requests of the last cycles, for the cut-through starts
-  logic      [HEADER_STAGES-1:0] header_valid_q;
-  book_req_t [HEADER_STAGES-1:0] header_q;
+  logic      [HEADER_STAGES-1:0]      header_valid_q;
+  book_req_t [HEADER_STAGES-1:0]      header_q;
 
   // Tail requests taken and not yet booked or dropped, counted by tag because a unit testbench
   // may reuse a sequence number while an earlier request with it is still open
   logic      [         TAGS-1:0][2:0] tail_open_q;
-  logic      [         TAGS-1:0] tail_clash_q;
-  bt_t       [         TAGS-1:0] tail_earliest_q;
+  logic      [         TAGS-1:0]      tail_clash_q;
+  bt_t       [         TAGS-1:0]      tail_earliest_q;
   logic      [         TAGS-1:0][2:0] tail_open_next;
-  logic      [         TAGS-1:0] tail_clash_next;
-  logic      [    NUM_PORTS-1:0] tail_take;
-  logic      [    NUM_PORTS-1:0] tail_close;
-  tag_t      [    NUM_PORTS-1:0] tail_close_tag;
+  logic      [         TAGS-1:0]      tail_clash_next;
+  logic      [    NUM_PORTS-1:0]      tail_take;
+  logic      [    NUM_PORTS-1:0]      tail_close;
+  tag_t      [    NUM_PORTS-1:0]      tail_close_tag;
 
   function automatic tag_t tag_of(port_t ingress, seq_t seq);
     return {ingress, seq};
@@ -62,13 +62,15 @@ module hfg_formal_props_booker
     tail_clash_next = tail_clash_q;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (tail_take[port]) begin
-        if (tail_open_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] !=
-            '0) begin
+        if (tail_open_next[tag_of(
+                mode_booker_tail[port].ingress, mode_booker_tail[port].seq
+            )] != '0) begin
           tail_clash_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] =
               1'b1;
         end
         tail_open_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] =
-            tail_open_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] + 1'b1;
+            tail_open_next[tag_of(mode_booker_tail[port].ingress, mode_booker_tail[port].seq)] +
+            1'b1;
       end
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -101,18 +103,18 @@ module hfg_formal_props_booker
 
   // Bookings of each egress port, taken where the calendar writes its departure queue
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic             push;
-    logic             book_tail;
-    logic             drop;
-    departure_t       departure;
-    fine_t            finish;
-    book_req_t        dropped;
-    logic             booked_q;
-    bt_t              end_q;
-    logic             byte_time_moved_q;
-    logic [END_W-1:0] frame_time;
-    logic             header_found;
-    bt_t              header_earliest;
+    logic                   push;
+    logic                   book_tail;
+    logic                   drop;
+    departure_t             departure;
+    fine_t                  finish;
+    book_req_t              dropped;
+    logic                   booked_q;
+    bt_t                    end_q;
+    logic                   byte_time_moved_q;
+    logic       [END_W-1:0] frame_time;
+    logic                   header_found;
+    bt_t                    header_earliest;
 
     assign push = g_calendar[port].calendar.push;
     assign book_tail = g_calendar[port].calendar.book_tail;
@@ -124,8 +126,11 @@ module hfg_formal_props_booker
 
     // Close the tail request of a frame booked or dropped here
     assign tail_close[port] = (push && book_tail) || drop;
-    assign tail_close_tag[port] = drop ? tag_of(dropped.ingress, dropped.seq) :
-        tag_of(departure.ingress, departure.seq);
+    assign tail_close_tag[port] = drop ? tag_of(
+        dropped.ingress, dropped.seq
+    ) : tag_of(
+        departure.ingress, departure.seq
+    );
 
     // Remember where the last booking ends, and let it go once it lies in the past
     always_ff @(posedge clk or negedge rst_n) begin
@@ -191,8 +196,7 @@ module hfg_formal_props_booker
 
     // Nothing departs before its arrival time plus the minimum latency
     store_forward_not_early :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        push && book_tail |-> !bt_before(
+    assert property (@(posedge clk) disable iff (!rst_n) push && book_tail |-> !bt_before(
         departure.start, time_booker_now + latency_to_bt(regs_booker_config.min_latency)
     ) && (tail_clash_q[tail_close_tag[port]] || !bt_before(
         departure.start, tail_earliest_q[tail_close_tag[port]]

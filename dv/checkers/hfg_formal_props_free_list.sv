@@ -20,10 +20,10 @@ module hfg_formal_props_free_list
   // A free cell reaches the offer register within this many cycles
   localparam int unsigned OFFER_WAIT = 8;
 
-  logic [NUM_CELLS-1:0] owned_q;
-  logic [NUM_CELLS-1:0] released;
-  logic [NUM_CELLS-1:0] released_twice;
-  int unsigned          wait_q;
+  logic        [NUM_CELLS-1:0] owned_q;
+  logic        [NUM_CELLS-1:0] released;
+  logic        [NUM_CELLS-1:0] released_twice;
+  int unsigned                 wait_q;
 
   // Collect the cells released in this cycle
   always_comb begin
@@ -76,11 +76,18 @@ module hfg_formal_props_free_list
   else $error("cells %h released while free or twice", $sampled(released & ~owned_q));
 
   free_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(free_cells) == NUM_CELLS - $countones(owned_q))
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_cells) == NUM_CELLS - $countones(
+      owned_q
+  ))
   else
     $error(
-        "free count %0d, but %0d cells are held", $sampled(free_cells), $sampled($countones(owned_q))
+        "free count %0d, but %0d cells are held",
+        $sampled(
+            free_cells
+        ),
+        $sampled(
+            $countones(owned_q)
+        )
     );
 
   free_cell_offered :

@@ -3,18 +3,18 @@ module hfg_formal_props_mode
   import hfg_pkg::*;
   import hfg_mode_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         class_mode_desc_valid,
-    input ingress_desc_t                class_mode_desc,
-    input logic         [NUM_PORTS-1:0] buffer_mode_tail_valid,
-    input tail_record_t [NUM_PORTS-1:0] buffer_mode_tail,
-    input logic         [NUM_PORTS-1:0] mode_buffer_tail_ready,
-    input logic                         result_granted,
-    input decision_t                    result_stage,
-    input logic         [NUM_PORTS-1:0] tail_forward,
-    input logic         [NUM_PORTS-1:0] tail_matched,
-    input logic         [NUM_PORTS-1:0] head_cut_through
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          class_mode_desc_valid,
+    input ingress_desc_t                 class_mode_desc,
+    input logic          [NUM_PORTS-1:0] buffer_mode_tail_valid,
+    input tail_record_t  [NUM_PORTS-1:0] buffer_mode_tail,
+    input logic          [NUM_PORTS-1:0] mode_buffer_tail_ready,
+    input logic                          result_granted,
+    input decision_t                     result_stage,
+    input logic          [NUM_PORTS-1:0] tail_forward,
+    input logic          [NUM_PORTS-1:0] tail_matched,
+    input logic          [NUM_PORTS-1:0] head_cut_through
 );
 
   localparam int unsigned TAGS = 1 << (PORT_W + SEQ_W);

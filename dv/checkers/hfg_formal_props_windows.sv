@@ -75,32 +75,31 @@ module hfg_formal_props_windows
   endfunction
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    window_entry_t        admin_q [WINDOW_ENTRIES];
-    table_t               asked_q;
-    table_t               old_q;
-    table_t               new_q;
-    logic                 push;
-    logic                 best_effort;
-    departure_t           departure;
-    fine_t                finish;
-    bt_t                  finish_bt;
-    longint               guard;
-    bit                   clear;
+    window_entry_t admin_q     [WINDOW_ENTRIES];
+    table_t        asked_q;
+    table_t        old_q;
+    table_t        new_q;
+    logic          push;
+    logic          best_effort;
+    departure_t    departure;
+    fine_t         finish;
+    bt_t           finish_bt;
+    longint        guard;
+    bit            clear;
 
     // Keep the admin entries, the table asked for and the tables in force
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        old_q.valid <= 1'b0;
-        new_q.valid <= 1'b0;
+        old_q.valid   <= 1'b0;
+        new_q.valid   <= 1'b0;
         asked_q.valid <= 1'b0;
       end else begin
         if (regs_booker_window_write && regs_booker_window_write_data.port == port_t'(port)) begin
           admin_q[regs_booker_window_write_data.index] <= regs_booker_window_write_data.entry;
         end
-        if (regs_booker_window_commit &&
-            regs_booker_window_commit_data.port == port_t'(port)) begin
+        if (regs_booker_window_commit && regs_booker_window_commit_data.port == port_t'(port)) begin
           asked_q.valid <= 1'b1;
-          asked_q.base <= longint'(regs_booker_window_commit_data.base);
+          asked_q.base  <= longint'(regs_booker_window_commit_data.base);
           asked_q.cycle <= longint'(regs_booker_window_commit_data.cycle_time) * BT_NS;
           asked_q.count <= int'(regs_booker_window_commit_data.count);
           asked_q.entry <= admin_q;
@@ -118,10 +117,14 @@ module hfg_formal_props_windows
     assign finish = g_calendar[port].calendar.book_tail ? g_calendar[port].calendar.tail_finish :
         g_calendar[port].calendar.header_finish;
     assign finish_bt = finish[FINE_W-1-:BT_W] + bt_t'(finish[RESIDUE_W-1:0] != '0);
-    assign guard = longint'(latency_to_bt(regs_booker_config.guard_band)) +
-        longint'(time_booker_period);
-    assign clear = clear_of(new_q, departure.start, finish_bt, guard, 1'b0, '0) &&
-        clear_of(old_q, departure.start, finish_bt, guard, new_q.valid, bt_t'(new_q.base));
+    assign guard = longint'(latency_to_bt(
+        regs_booker_config.guard_band
+    )) + longint'(time_booker_period);
+    assign clear = clear_of(
+        new_q, departure.start, finish_bt, guard, 1'b0, '0
+    ) && clear_of(
+        old_q, departure.start, finish_bt, guard, new_q.valid, bt_t'(new_q.base)
+    );
 
     // No best-effort frame enters a guarded window
     best_effort_clear_of_windows :

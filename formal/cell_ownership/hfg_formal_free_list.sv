@@ -3,12 +3,12 @@ module hfg_formal_free_list
   import hfg_pkg::*;
   import hfg_build_pkg::*;
 (
-    input logic                        clk,
-    input logic        [NUM_PORTS-1:0] free_request,
-    input logic        [NUM_PORTS-1:0] free_reader_valid,
-    input cell_t       [NUM_PORTS-1:0] free_reader_cell,
-    input logic                        free_walker_valid,
-    input cell_t                       free_walker_cell
+    input logic                  clk,
+    input logic  [NUM_PORTS-1:0] free_request,
+    input logic  [NUM_PORTS-1:0] free_reader_valid,
+    input cell_t [NUM_PORTS-1:0] free_reader_cell,
+    input logic                  free_walker_valid,
+    input cell_t                 free_walker_cell
 );
 
   logic                        started_q = 1'b0;
@@ -108,8 +108,7 @@ module hfg_formal_free_list
     if (!rst_n) begin
       owned_q <= '0;
     end else begin
-      owned_q <= (owned_q & ~released) |
-          (allocate ? (NUM_CELLS'(1) << free_writer_cell) : '0);
+      owned_q <= (owned_q & ~released) | (allocate ? (NUM_CELLS'(1) << free_writer_cell) : '0);
     end
   end
 
@@ -127,12 +126,12 @@ module hfg_formal_free_list
   // List the places of the free list that hold a cell
   always_comb begin
     place_valid[0] = free_list.offer_valid_q;
-    place_cell[0] = free_list.offer_cell_q;
+    place_cell[0]  = free_list.offer_cell_q;
     for (int unsigned age = 0; age < CACHE; age++) begin
       place_valid[1+age] = age < 32'(free_list.head_count_q);
-      place_cell[1+age] = free_list.head_cells_q[3'(free_list.head_read_q + 3'(age))];
+      place_cell[1+age] = free_list.head_cells_q[3'(free_list.head_read_q+3'(age))];
       place_valid[1+CACHE+age] = age < 32'(free_list.tail_count_q);
-      place_cell[1+CACHE+age] = free_list.tail_cells_q[3'(free_list.tail_read_q + 3'(age))];
+      place_cell[1+CACHE+age] = free_list.tail_cells_q[3'(free_list.tail_read_q+3'(age))];
     end
     for (int unsigned age = 0; age < WORDS; age++) begin
       for (int unsigned slot = 0; slot < PACK; slot++) begin
@@ -143,11 +142,11 @@ module hfg_formal_free_list
     end
     for (int unsigned slot = 0; slot < PACK; slot++) begin
       place_valid[1+2*CACHE+WORDS*PACK+slot] = free_list.read_busy_q;
-      place_cell[1+2*CACHE+WORDS*PACK+slot] = free_list.u_ram.read_data_q[slot*CELL_W+:CELL_W];
+      place_cell[1+2*CACHE+WORDS*PACK+slot]  = free_list.u_ram.read_data_q[slot*CELL_W+:CELL_W];
     end
   end
 
-  assign fill_active = free_list.fill_q != cell_count_t'(NUM_CELLS);
+  assign fill_active  = free_list.fill_q != cell_count_t'(NUM_CELLS);
   assign stored_count = NUM_CELLS - 32'(free_list.fill_q) + 32'($countones(place_valid));
 
   always_comb begin

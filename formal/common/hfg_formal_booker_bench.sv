@@ -62,20 +62,20 @@ module hfg_formal_booker_bench
   // 2^15 ns) and the PTP gap.
   localparam int unsigned STEP_SHIFT = BT_FRAC_W + 16;
 
-  logic                           started_q = 1'b0;
-  lt_t                            time_lt;
-  lt_t                            time_lt_next;
-  lt_t                            time_step;
-  bt_t                            time_bt_next;
-  bt_t                            time_bt_after_two;
-  bt_t                            gap;
-  bt_t                            min_latency;
-  booker_event_t  [NUM_PORTS-1:0] booker_stats_event;
-  logic           [NUM_PORTS-1:0] booker_regs_window_pending;
-  logic           [          2:0] quiet_q;
-  logic                           quiet;
-  logic           [NUM_PORTS-1:0] held_q;
-  book_req_t      [NUM_PORTS-1:0] held_request_q;
+  logic                          started_q = 1'b0;
+  lt_t                           time_lt;
+  lt_t                           time_lt_next;
+  lt_t                           time_step;
+  bt_t                           time_bt_next;
+  bt_t                           time_bt_after_two;
+  bt_t                           gap;
+  bt_t                           min_latency;
+  booker_event_t [NUM_PORTS-1:0] booker_stats_event;
+  logic          [NUM_PORTS-1:0] booker_regs_window_pending;
+  logic          [          2:0] quiet_q;
+  logic                          quiet;
+  logic          [NUM_PORTS-1:0] held_q;
+  book_req_t     [NUM_PORTS-1:0] held_request_q;
 
   function automatic logic near_now(bt_t value, bt_t now);
     return !bt_before(value, now - BEHIND) && bt_before(value, now + AHEAD);
@@ -221,8 +221,8 @@ module hfg_formal_booker_bench
         assume (!bt_before(time_bt_now + REACH, next_free));
       end
       if (booker.g_calendar[port].calendar.protected_take) begin
-        assume (queued_in_range(booker.g_calendar[port].calendar.protected_head.earliest,
-                                time_bt_now));
+        assume (
+            queued_in_range(booker.g_calendar[port].calendar.protected_head.earliest, time_bt_now));
       end
       if (booker.g_calendar[port].calendar.best_effort_take) begin
         assume (queued_in_range(booker.g_calendar[port].calendar.best_effort_head.earliest,
@@ -277,29 +277,33 @@ module hfg_formal_booker_bench
 
       // Keep header requests in the pipeline near now, with their PTP adjustment and end
       if (booker.first_valid_q) begin
-        assert (booker.header_first_q.departure_adjusted ==
-                adjusted(booker.header_first_q.request.earliest,
-                         booker.header_first_q.request.status.ptp_event, gap));
+        assert (booker.header_first_q.departure_adjusted == adjusted(
+            booker.header_first_q.request.earliest,
+            booker.header_first_q.request.status.ptp_event,
+            gap
+        ));
         assert (header_in_range(booker.header_first_q.request.earliest, time_bt_now, 1));
       end
       if (booker.second_valid_q) begin
         assert (header_in_range(booker.header_second_q.request.earliest, time_bt_now, 2));
-        assert (finish_in_range(booker.header_second_q.finish,
-                                booker.header_second_q.request.earliest));
+        assert (finish_in_range(
+            booker.header_second_q.finish, booker.header_second_q.request.earliest
+        ));
       end
       if (booker.third_valid_q) begin
         assert (header_in_range(booker.header_third_q.request.earliest, time_bt_now, 3));
-        assert (finish_in_range(booker.header_third_q.finish,
-                                booker.header_third_q.request.earliest));
+        assert (finish_in_range(
+            booker.header_third_q.finish, booker.header_third_q.request.earliest
+        ));
       end
     end
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lemma
-    fine_t                        next_free_q;
-    bt_t                          next_free;
-    logic [DEPARTURE_COUNT_W-1:0] departure_count;
-    logic [                  4:0] held;
+    fine_t                         next_free_q;
+    bt_t                           next_free;
+    logic  [DEPARTURE_COUNT_W-1:0] departure_count;
+    logic  [                  4:0] held;
 
     assign next_free_q = booker.g_calendar[port].calendar.next_free_q;
     assign next_free = next_free_q[FINE_W-1-:BT_W];
@@ -360,19 +364,22 @@ module hfg_formal_booker_bench
 
         // Keep the request in the intake and the step on its PTP adjustment and near now
         if (booker.g_calendar[port].calendar.second_valid_q) begin
-          assert (booker.g_calendar[port].calendar.intake_second_q.earliest_adjusted ==
-                  adjusted(booker.g_calendar[port].calendar.intake_second_q.request.earliest,
-                           booker.g_calendar[port].calendar.intake_second_q.request.status.ptp_event,
-                           gap));
+          assert (booker.g_calendar[port].calendar.intake_second_q.earliest_adjusted == adjusted(
+              booker.g_calendar[port].calendar.intake_second_q.request.earliest,
+              booker.g_calendar[port].calendar.intake_second_q.request.status.ptp_event,
+              gap
+          ));
         end
         if (booker.g_calendar[port].calendar.candidate_valid_q) begin
-          assert (booker.g_calendar[port].calendar.step_q.earliest_adjusted ==
-                  adjusted(booker.g_calendar[port].calendar.step_q.earliest,
-                           booker.g_calendar[port].calendar.step_q.ptp, gap));
-          assert (!bt_before(booker.g_calendar[port].calendar.step_q.earliest,
-                             time_bt_now - AGE_LIMIT - AGE_LIMIT));
-          assert (bt_before(booker.g_calendar[port].calendar.step_q.earliest,
-                            time_bt_now + AHEAD));
+          assert (booker.g_calendar[port].calendar.step_q.earliest_adjusted == adjusted(
+              booker.g_calendar[port].calendar.step_q.earliest,
+              booker.g_calendar[port].calendar.step_q.ptp,
+              gap
+          ));
+          assert (!bt_before(
+              booker.g_calendar[port].calendar.step_q.earliest, time_bt_now - AGE_LIMIT - AGE_LIMIT
+          ));
+          assert (bt_before(booker.g_calendar[port].calendar.step_q.earliest, time_bt_now + AHEAD));
         end
       end
     end
@@ -398,15 +405,15 @@ module hfg_formal_booker_bench
     localparam int unsigned WORDS = BEST_EFFORT_DEPTH / 2;
     localparam int unsigned POINTER_W = $clog2(WORDS);
 
-    queued_t [1:0] front;
-    logic    [1:0] front_count;
-    logic          pending_valid;
-    queued_t       pending;
-    logic    [POINTER_W-1:0] read_pointer;
-    logic    [POINTER_W-1:0] write_pointer;
-    logic    [POINTER_W:0] stored;
-    logic          reading;
-    queued_t [1:0] read_pair;
+    queued_t [                    1:0] front;
+    logic    [                    1:0] front_count;
+    logic                              pending_valid;
+    queued_t                           pending;
+    logic    [          POINTER_W-1:0] read_pointer;
+    logic    [          POINTER_W-1:0] write_pointer;
+    logic    [            POINTER_W:0] stored;
+    logic                              reading;
+    queued_t [                    1:0] read_pair;
     logic    [BEST_EFFORT_COUNT_W-1:0] best_effort_count;
 
     assign front = booker.g_calendar[port].calendar.best_effort_queue.front_q;
@@ -462,7 +469,7 @@ module hfg_formal_booker_bench
       logic    [POINTER_W-1:0] age;
 
       assign pair = booker.g_calendar[port].calendar.best_effort_queue.storage.memory[word];
-      assign age = POINTER_W'(word) - read_pointer;
+      assign age  = POINTER_W'(word) - read_pointer;
 
       always_comb begin
         if (LEMMAS && rst_n && (POINTER_W + 1)'(age) < stored) begin

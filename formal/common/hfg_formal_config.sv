@@ -45,8 +45,11 @@ module hfg_formal_config
   // Hold the settings to the rules of the booking section
   always_comb begin
     assume (latency_to_bt(settings.ptp_margin) < time_bt_period + time_bt_period);
-    assume (latency_to_bt(settings.min_latency) >=
-            time_bt_period + latency_to_bt(settings.ptp_margin));
+    assume (latency_to_bt(
+        settings.min_latency
+    ) >= time_bt_period + latency_to_bt(
+        settings.ptp_margin
+    ));
     assume (settings.sf_latency >= settings.min_latency);
     assume (latency_to_bt(settings.ct_latency) >= bt_t'(CT_MIN_PERIODS) * time_bt_period);
   end

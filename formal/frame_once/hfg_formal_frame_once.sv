@@ -31,46 +31,46 @@ module hfg_formal_frame_once
   // No frame reaches the mode selector in the first cycles after reset
   localparam int unsigned QUIET_CYCLES = 4;
 
-  logic                                    started_q = 1'b0;
-  logic                                    rst_n;
-  lt_t                                     time_lt;
-  lt_t                                     time_lt_next;
-  lt_t                                     time_step;
-  bt_t                                     time_bt_now;
-  bt_t                                     time_bt_next;
-  bt_t                                     time_bt_setup;
-  bt_t                                     time_bt_period;
-  byte_time_t       [NUM_PORTS-1:0]        time_byte_time;
-  config_t                                 regs_config;
-  logic             [          2:0]        quiet_q;
-  logic                                    quiet;
-  port_t                                   watch_ingress_q;
-  seq_t                                    watch_seq_q;
-  seq_t             [NUM_PORTS-1:0]        desc_seq_q;
-  seq_t             [NUM_PORTS-1:0]        tail_seq_q;
-  logic             [NUM_PORTS-1:0]        tail_held_q;
-  tail_record_t     [NUM_PORTS-1:0]        tail_q;
+  logic                             started_q = 1'b0;
+  logic                             rst_n;
+  lt_t                              time_lt;
+  lt_t                              time_lt_next;
+  lt_t                              time_step;
+  bt_t                              time_bt_now;
+  bt_t                              time_bt_next;
+  bt_t                              time_bt_setup;
+  bt_t                              time_bt_period;
+  byte_time_t       [NUM_PORTS-1:0] time_byte_time;
+  config_t                          regs_config;
+  logic             [          2:0] quiet_q;
+  logic                             quiet;
+  port_t                            watch_ingress_q;
+  seq_t                             watch_seq_q;
+  seq_t             [NUM_PORTS-1:0] desc_seq_q;
+  seq_t             [NUM_PORTS-1:0] tail_seq_q;
+  logic             [NUM_PORTS-1:0] tail_held_q;
+  tail_record_t     [NUM_PORTS-1:0] tail_q;
 
   // Mode selector and booker wires
-  logic             [NUM_PORTS-1:0]        mode_buffer_tail_ready;
-  logic             [NUM_PORTS-1:0]        mode_buffer_decision_valid;
-  header_decision_t [NUM_PORTS-1:0]        mode_buffer_decision;
-  logic                                    mode_booker_header_valid;
-  book_req_t                               mode_booker_header;
-  logic                                    booker_mode_header_result_valid;
-  header_result_t                          booker_mode_header_result;
-  logic             [NUM_PORTS-1:0]        mode_booker_tail_valid;
-  book_req_t        [NUM_PORTS-1:0]        mode_booker_tail;
-  logic             [NUM_PORTS-1:0]        booker_mode_tail_ready;
-  logic                                    mode_buffer_release_valid;
-  release_req_t                            mode_buffer_release;
-  mode_event_t      [NUM_PORTS-1:0]        mode_stats_event;
-  logic             [NUM_PORTS-1:0]        booker_regs_window_pending;
-  logic             [NUM_PORTS-1:0]        booker_launch_valid;
-  departure_t       [NUM_PORTS-1:0]        booker_launch_departure;
-  logic                                    booker_buffer_release_valid;
-  release_req_t                            booker_buffer_release;
-  booker_event_t    [NUM_PORTS-1:0]        booker_stats_event;
+  logic             [NUM_PORTS-1:0] mode_buffer_tail_ready;
+  logic             [NUM_PORTS-1:0] mode_buffer_decision_valid;
+  header_decision_t [NUM_PORTS-1:0] mode_buffer_decision;
+  logic                             mode_booker_header_valid;
+  book_req_t                        mode_booker_header;
+  logic                             booker_mode_header_result_valid;
+  header_result_t                   booker_mode_header_result;
+  logic             [NUM_PORTS-1:0] mode_booker_tail_valid;
+  book_req_t        [NUM_PORTS-1:0] mode_booker_tail;
+  logic             [NUM_PORTS-1:0] booker_mode_tail_ready;
+  logic                             mode_buffer_release_valid;
+  release_req_t                     mode_buffer_release;
+  mode_event_t      [NUM_PORTS-1:0] mode_stats_event;
+  logic             [NUM_PORTS-1:0] booker_regs_window_pending;
+  logic             [NUM_PORTS-1:0] booker_launch_valid;
+  departure_t       [NUM_PORTS-1:0] booker_launch_departure;
+  logic                             booker_buffer_release_valid;
+  release_req_t                     booker_buffer_release;
+  booker_event_t    [NUM_PORTS-1:0] booker_stats_event;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) begin
@@ -129,8 +129,8 @@ module hfg_formal_frame_once
   // Number the frames of each ingress port in order, for descriptors and tail records alike
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_seq_q <= '0;
-      tail_seq_q <= '0;
+      desc_seq_q  <= '0;
+      tail_seq_q  <= '0;
       tail_held_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -238,23 +238,24 @@ module hfg_formal_frame_once
     return ingress == watch_ingress_q && seq == watch_seq_q;
   endfunction
 
-  logic       [NUM_PORTS-1:0] tail_take;
-  logic       [NUM_PORTS-1:0] mode_drop;
-  logic       [NUM_PORTS-1:0] mode_request;
-  logic       [NUM_PORTS-1:0] booked;
-  logic       [NUM_PORTS-1:0] booker_drop;
-  logic                       cut_through;
-  logic       [          2:0] mode_outcomes;
-  logic       [          2:0] booker_outcomes;
-  logic                       mode_done_q;
-  logic                       booker_done_q;
-  logic                       described_q;
-  logic                       requested_q;
-  logic                       request_taken_q;
-  logic                       request_take;
+  logic [NUM_PORTS-1:0] tail_take;
+  logic [NUM_PORTS-1:0] mode_drop;
+  logic [NUM_PORTS-1:0] mode_request;
+  logic [NUM_PORTS-1:0] booked;
+  logic [NUM_PORTS-1:0] booker_drop;
+  logic                 cut_through;
+  logic [          2:0] mode_outcomes;
+  logic [          2:0] booker_outcomes;
+  logic                 mode_done_q;
+  logic                 booker_done_q;
+  logic                 described_q;
+  logic                 requested_q;
+  logic                 request_taken_q;
+  logic                 request_take;
 
-  assign cut_through = mode_select.result_granted &&
-      watched(mode_select.result_stage.ingress, mode_select.result_stage.seq);
+  assign cut_through = mode_select.result_granted && watched(
+      mode_select.result_stage.ingress, mode_select.result_stage.seq
+  );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic       matched_cut_through;
@@ -262,8 +263,9 @@ module hfg_formal_frame_once
     book_req_t  dropped;
     queued_t    gap_dropped;
 
-    assign tail_take[port] = free_tail_valid[port] && mode_buffer_tail_ready[port] &&
-        watched(port_t'(port), free_tail[port].seq);
+    assign tail_take[port] = free_tail_valid[port] && mode_buffer_tail_ready[port] && watched(
+        port_t'(port), free_tail[port].seq
+    );
     assign matched_cut_through = mode_select.tail_matched[port] &&
         mode_select.head_cut_through[port];
     assign mode_drop[port] = tail_take[port] && !mode_select.tail_forward[port] &&
@@ -272,23 +274,26 @@ module hfg_formal_frame_once
 
     assign departure = booker.g_calendar[port].calendar.departure;
     assign dropped = booker.g_calendar[port].calendar.picked_request;
-    assign booked[port] = booker.g_calendar[port].calendar.book_tail &&
-        watched(departure.ingress, departure.seq);
-    assign booker_drop[port] =
-        (booker.g_calendar[port].calendar.drop && watched(dropped.ingress, dropped.seq)) ||
-        (booker.g_calendar[port].calendar.gap_drop &&
-         watched(booker.g_calendar[port].calendar.payload_q.ingress,
-                 booker.g_calendar[port].calendar.payload_q.seq));
+    assign booked[port] = booker.g_calendar[port].calendar.book_tail && watched(
+        departure.ingress, departure.seq
+    );
+    assign booker_drop[port] = (booker.g_calendar[port].calendar.drop && watched(
+        dropped.ingress, dropped.seq
+    )) || (booker.g_calendar[port].calendar.gap_drop && watched(
+        booker.g_calendar[port].calendar.payload_q.ingress,
+        booker.g_calendar[port].calendar.payload_q.seq
+    ));
   end
 
   // Count the outcomes at the mode selector (cut-through grant, tail request or drop) and at
   // the booker (booking or drop of the tail request)
-  assign mode_outcomes = 3'(cut_through) + 3'($countones(mode_drop)) +
-      3'($countones(mode_request));
+  assign mode_outcomes = 3'(cut_through) + 3'($countones(mode_drop)) + 3'($countones(mode_request));
   assign booker_outcomes = 3'($countones(booked)) + 3'($countones(booker_drop));
   assign request_take = mode_booker_tail_valid[watch_ingress_q] &&
       booker_mode_tail_ready[watch_ingress_q] &&
-      watched(mode_booker_tail[watch_ingress_q].ingress, mode_booker_tail[watch_ingress_q].seq);
+      watched(
+      mode_booker_tail[watch_ingress_q].ingress, mode_booker_tail[watch_ingress_q].seq
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -7,20 +7,20 @@ module hfg_formal_guard_window
     parameter bit FIXED_SETTINGS  = 1'b0,
     parameter bit LEMMAS          = 1'b0
 ) (
-    input logic                       clk,
-    input incr_t                      free_increment,
-    input byte_time_t [NUM_PORTS-1:0] free_byte_time,
-    input config_t                    free_config,
-    input logic                       free_header_valid,
-    input book_req_t                  free_header,
-    input logic       [NUM_PORTS-1:0] free_tail_valid,
-    input book_req_t  [NUM_PORTS-1:0] free_tail,
-    input logic       [NUM_PORTS-1:0] free_launch_ready,
-    input logic                       free_release_ready,
-    input logic                       free_window_write,
-    input window_write_t              free_window_write_data,
-    input logic                       free_window_commit,
-    input window_commit_t             free_window_commit_data
+    input logic                           clk,
+    input incr_t                          free_increment,
+    input byte_time_t     [NUM_PORTS-1:0] free_byte_time,
+    input config_t                        free_config,
+    input logic                           free_header_valid,
+    input book_req_t                      free_header,
+    input logic           [NUM_PORTS-1:0] free_tail_valid,
+    input book_req_t      [NUM_PORTS-1:0] free_tail,
+    input logic           [NUM_PORTS-1:0] free_launch_ready,
+    input logic                           free_release_ready,
+    input logic                           free_window_write,
+    input window_write_t                  free_window_write_data,
+    input logic                           free_window_commit,
+    input window_commit_t                 free_window_commit_data
 );
 
   // A schedule cycle is at least 2^21 ns long, longer than any booking reaches ahead, so the
@@ -170,7 +170,7 @@ module hfg_formal_guard_window
         written_q <= '0;
       end else begin
         if (write) begin
-          entry_q[free_window_write_data.index] <= free_window_write_data.entry;
+          entry_q[free_window_write_data.index]   <= free_window_write_data.entry;
           written_q[free_window_write_data.index] <= 1'b1;
         end
         if (commit) begin
@@ -183,7 +183,7 @@ module hfg_formal_guard_window
           active_q <= 1'b1;
         end
         if (commit_asked_q && !bt_before(time_bt_now, cursor_q + cycle_q)) begin
-          cursor_q <= cursor_q + cycle_q;
+          cursor_q   <= cursor_q + cycle_q;
           advanced_q <= 1'b1;
         end
       end
@@ -217,8 +217,11 @@ module hfg_formal_guard_window
           if (rst_n && active_q && push && best_effort && index < 32'(count_q) &&
               (cycle >= 0 || advanced_q)) begin
             // No best-effort frame enters a guarded window
-            assert (!bt_before(window_start - guard - time_bt_period, finish_bt) ||
-                    !bt_before(departure.start, window_stop));
+            assert (!bt_before(
+                window_start - guard - time_bt_period, finish_bt
+            ) || !bt_before(
+                departure.start, window_stop
+            ));
           end
         end
       end

@@ -4,7 +4,7 @@ depth 11
 multiclock off
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 ! grep -v 'hfg_ram_sp.sv' rtl/hfg_formal.f > design.f

@@ -7,20 +7,20 @@ module hfg_formal_book_latency
     parameter bit FIXED_SETTINGS  = 1'b0,
     parameter bit LEMMAS          = 1'b1
 ) (
-    input logic                       clk,
-    input incr_t                      free_increment,
-    input byte_time_t [NUM_PORTS-1:0] free_byte_time,
-    input config_t                    free_config,
-    input logic                       free_header_valid,
-    input book_req_t                  free_header,
-    input logic       [NUM_PORTS-1:0] free_tail_valid,
-    input book_req_t  [NUM_PORTS-1:0] free_tail,
-    input logic       [NUM_PORTS-1:0] free_launch_ready,
-    input logic                       free_release_ready,
-    input logic                       free_window_write,
-    input window_write_t              free_window_write_data,
-    input logic                       free_window_commit,
-    input window_commit_t             free_window_commit_data
+    input logic                           clk,
+    input incr_t                          free_increment,
+    input byte_time_t     [NUM_PORTS-1:0] free_byte_time,
+    input config_t                        free_config,
+    input logic                           free_header_valid,
+    input book_req_t                      free_header,
+    input logic           [NUM_PORTS-1:0] free_tail_valid,
+    input book_req_t      [NUM_PORTS-1:0] free_tail,
+    input logic           [NUM_PORTS-1:0] free_launch_ready,
+    input logic                           free_release_ready,
+    input logic                           free_window_write,
+    input window_write_t                  free_window_write_data,
+    input logic                           free_window_commit,
+    input window_commit_t                 free_window_commit_data
 );
 
   logic                           rst_n;
@@ -157,8 +157,7 @@ module hfg_formal_book_latency
       if (rst_n && push && book_tail) begin
         // A store-and-forward frame starts no earlier than now plus the minimum latency, and
         // no earlier than its tail plus the store-and-forward latency
-        assert (!bt_before(departure.start, time_bt_now +
-                           latency_to_bt(regs_config.min_latency)));
+        assert (!bt_before(departure.start, time_bt_now + latency_to_bt(regs_config.min_latency)));
         assert (!bt_before(departure.start, step_earliest));
       end
       if (rst_n && push && !book_tail) begin

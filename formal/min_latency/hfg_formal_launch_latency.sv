@@ -2,21 +2,21 @@
 module hfg_formal_launch_latency
   import hfg_pkg::*;
 (
-    input logic                                   clk,
-    input incr_t                                  free_increment,
-    input byte_time_t  [NUM_PORTS-1:0]            free_byte_time,
-    input config_t                                free_config,
-    input logic        [NUM_PORTS-1:0]            free_departure_valid,
-    input departure_t  [NUM_PORTS-1:0]            free_departure,
-    input logic        [NUM_PORTS-1:0]            free_read_ready,
-    input logic        [NUM_PORTS-1:0]            free_chunk_valid,
-    input read_chunk_t [NUM_PORTS-1:0]            free_chunk,
-    input logic        [NUM_PORTS-1:0]            free_tap_valid,
-    input beat_t       [NUM_PORTS-1:0]            free_tap_beat,
-    input logic        [NUM_PORTS-1:0]            free_tap_tail_seen,
-    input logic        [NUM_PORTS-1:0]            free_tap_tail_bad,
-    input logic        [NUM_PORTS-1:0]            free_tap_fault,
-    input logic        [NUM_PORTS-1:0]            free_tx_ready
+    input logic                        clk,
+    input incr_t                       free_increment,
+    input byte_time_t  [NUM_PORTS-1:0] free_byte_time,
+    input config_t                     free_config,
+    input logic        [NUM_PORTS-1:0] free_departure_valid,
+    input departure_t  [NUM_PORTS-1:0] free_departure,
+    input logic        [NUM_PORTS-1:0] free_read_ready,
+    input logic        [NUM_PORTS-1:0] free_chunk_valid,
+    input read_chunk_t [NUM_PORTS-1:0] free_chunk,
+    input logic        [NUM_PORTS-1:0] free_tap_valid,
+    input beat_t       [NUM_PORTS-1:0] free_tap_beat,
+    input logic        [NUM_PORTS-1:0] free_tap_tail_seen,
+    input logic        [NUM_PORTS-1:0] free_tap_tail_bad,
+    input logic        [NUM_PORTS-1:0] free_tap_fault,
+    input logic        [NUM_PORTS-1:0] free_tx_ready
 );
 
   // A departure reaches the launcher less than 2^21 ns before its start and less than
@@ -28,36 +28,36 @@ module hfg_formal_launch_latency
   // when idle and the cell buffer delivers chunks within the read lead
   localparam bt_t AGE_LIMIT = bt_t'(1) << (BT_FRAC_W + 24);
 
-  logic                                            started_q = 1'b0;
-  logic                                            rst_n;
-  lt_t                                             time_lt;
-  lt_t                                             time_lt_next;
-  bt_t                                             time_bt_now;
-  bt_t                                             time_bt_next;
-  bt_t                                             time_bt_setup;
-  bt_t                                             time_bt_period;
-  byte_time_t      [NUM_PORTS-1:0]                 time_byte_time;
-  config_t                                         regs_config;
-  logic            [NUM_PORTS-1:0]                 launch_booker_ready;
-  logic            [NUM_PORTS-1:0]                 launch_buffer_read_valid;
-  read_req_t       [NUM_PORTS-1:0]                 launch_buffer_read;
-  logic            [NUM_PORTS-1:0]                 launch_buffer_chunk_ready;
-  logic            [NUM_PORTS-1:0]                 launch_buffer_tap_attach;
-  port_t           [NUM_PORTS-1:0]                 launch_buffer_tap_ingress;
-  seq_t            [NUM_PORTS-1:0]                 launch_buffer_tap_seq;
-  logic            [NUM_PORTS-1:0]                 launch_buffer_tap_ready;
-  logic            [NUM_PORTS-1:0]                 launch_buffer_tap_discard;
-  logic            [NUM_PORTS-1:0]                 launch_tx_tvalid;
-  logic            [NUM_PORTS-1:0][    BEAT_W-1:0] launch_tx_tdata;
-  logic            [NUM_PORTS-1:0][    KEEP_W-1:0] launch_tx_tkeep;
-  logic            [NUM_PORTS-1:0]                 launch_tx_tlast;
-  launcher_event_t [NUM_PORTS-1:0]                 launch_stats_event;
-  logic            [NUM_PORTS-1:0]                 departure_held_q;
-  departure_t      [NUM_PORTS-1:0]                 departure_q;
-  logic            [NUM_PORTS-1:0]                 chunk_held_q;
-  read_chunk_t     [NUM_PORTS-1:0]                 chunk_q;
-  logic            [NUM_PORTS-1:0]                 tap_held_q;
-  beat_t           [NUM_PORTS-1:0]                 tap_beat_q;
+  logic                                        started_q = 1'b0;
+  logic                                        rst_n;
+  lt_t                                         time_lt;
+  lt_t                                         time_lt_next;
+  bt_t                                         time_bt_now;
+  bt_t                                         time_bt_next;
+  bt_t                                         time_bt_setup;
+  bt_t                                         time_bt_period;
+  byte_time_t      [NUM_PORTS-1:0]             time_byte_time;
+  config_t                                     regs_config;
+  logic            [NUM_PORTS-1:0]             launch_booker_ready;
+  logic            [NUM_PORTS-1:0]             launch_buffer_read_valid;
+  read_req_t       [NUM_PORTS-1:0]             launch_buffer_read;
+  logic            [NUM_PORTS-1:0]             launch_buffer_chunk_ready;
+  logic            [NUM_PORTS-1:0]             launch_buffer_tap_attach;
+  port_t           [NUM_PORTS-1:0]             launch_buffer_tap_ingress;
+  seq_t            [NUM_PORTS-1:0]             launch_buffer_tap_seq;
+  logic            [NUM_PORTS-1:0]             launch_buffer_tap_ready;
+  logic            [NUM_PORTS-1:0]             launch_buffer_tap_discard;
+  logic            [NUM_PORTS-1:0]             launch_tx_tvalid;
+  logic            [NUM_PORTS-1:0][BEAT_W-1:0] launch_tx_tdata;
+  logic            [NUM_PORTS-1:0][KEEP_W-1:0] launch_tx_tkeep;
+  logic            [NUM_PORTS-1:0]             launch_tx_tlast;
+  launcher_event_t [NUM_PORTS-1:0]             launch_stats_event;
+  logic            [NUM_PORTS-1:0]             departure_held_q;
+  departure_t      [NUM_PORTS-1:0]             departure_q;
+  logic            [NUM_PORTS-1:0]             chunk_held_q;
+  read_chunk_t     [NUM_PORTS-1:0]             chunk_q;
+  logic            [NUM_PORTS-1:0]             tap_held_q;
+  beat_t           [NUM_PORTS-1:0]             tap_beat_q;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) begin
