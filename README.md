@@ -112,9 +112,16 @@ not fail `make test`.
   of the same ingress to another port, the case that the second tap reader of each ingress is for.
 - The PON scheduler and its OLT model are tested at unit level only. No top-level test programs
   patterns or takes upstream bursts.
-- Coverage (90 % of lines and branches) is not measured yet. The SymbiYosys harnesses of the five
-  properties (`make formal`) are not part of the test command, and their results are not recorded
-  here yet.
+- Coverage (90 % of lines and branches) is not measured yet.
+- `make formal` fails and is not part of the test command: the guard-window proof (no best-effort
+  frame enters a guarded window, bounded at 16 cycles) is undecided after 15 minutes. The other
+  proofs pass: no cell lost or duplicated (free list only, unbounded), no overlapping bookings
+  (bounded at 12 cycles; unbounded with `python3 formal/run.py --long`), nothing departs before
+  its earliest time (booker bounded at 11 cycles, launcher unbounded) and every frame ends once
+  (bounded at 15 cycles). The proofs use a plain-array RAM model and fixed register settings.
+- A booker request or held departure older than half the booking time range (134 ms), as after a
+  long MAC stall, compares as if it were in the future and would be booked late. Found by
+  reading the RTL, not by a test.
 - Frames under about 46 bytes back to back at line rate outrun the lookup slots. Past 63 waiting
   frames on one port a descriptor is lost, because runts get a sequence number like any frame.
 - The staging buffer holds at most 16 frames per ingress between first beat and tail record. The
