@@ -280,6 +280,8 @@ module hfg_classifier
       class_stats_event[port].fcs_error = parser_stats_fcs_error[port];
       class_stats_event[port].lookup_miss = miss_q[port];
       class_stats_event[port].flow_drop = drop_q[port];
+      class_stats_event[port].runt_drop = 1'b0;
+      class_stats_event[port].admit_drop = 1'b0;
     end
   end
 

@@ -331,6 +331,8 @@ package hfg_pkg;
     logic             fcs_error;
     logic             lookup_miss;
     logic             flow_drop;
+    logic             runt_drop;
+    logic             admit_drop;
   } classifier_event_t;
 
   typedef struct packed {
