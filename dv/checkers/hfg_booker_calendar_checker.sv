@@ -32,7 +32,16 @@ module hfg_booker_calendar_checker
     input logic                                    hold_valid_q,
     input bt_t                                     hold_stop_q,
     input window_view_t                            tracker_calendar_view,
-    input booker_event_t                           calendar_stats_event
+    input booker_event_t                           calendar_stats_event,
+    input logic          [          NUM_PORTS-1:0] tail_request,
+    input logic          [          NUM_PORTS-1:0] calendar_mode_tail_ready,
+    input logic                                    drop_space,
+    input logic                                    intake_drop,
+    input book_req_t                               picked_request,
+    input logic          [                    1:0] protected_inflight,
+    input logic          [                    1:0] best_effort_inflight,
+    input logic                                    calendar_launch_valid,
+    input logic                                    launch_calendar_ready
 );
 
   // Check only after the first reset, because the design starts from unknown values
@@ -284,6 +293,80 @@ module hfg_booker_calendar_checker
   ))
   else $error("next-free %h fell behind now", $sampled(next_free_q[FINE_W-1-:BT_W]));
 
+  // The intake takes every request within one round of the ingress ports
+  for (genvar ingress = 0; ingress < NUM_PORTS; ingress++) begin : g_intake
+    int unsigned waited_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waited_q <= 0;
+      end else if (!tail_request[ingress] || calendar_mode_tail_ready[ingress]) begin
+        waited_q <= 0;
+      end else if (drop_space) begin
+        waited_q <= waited_q + 1;
+      end
+    end
+
+    intake_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        tail_request[ingress] && drop_space |-> waited_q < NUM_PORTS - 1 ||
+        calendar_mode_tail_ready[ingress])
+    else $error("tail request of ingress %0d waited %0d cycles", ingress, $sampled(waited_q));
+  end
+
+  // A request is dropped only when its own queue has no room
+  drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      intake_drop |-> (picked_request.protect ?
+      32'(protected_count) + 32'(protected_inflight) >= PROTECTED_DEPTH :
+      32'(best_effort_count) + 32'(best_effort_inflight) >= BEST_EFFORT_DEPTH))
+  else
+    $error(
+        "request of ingress %0d dropped with room in its queue", $sampled(picked_request.ingress)
+    );
+
+  full_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      calendar_stats_event.queue_full_drop == intake_drop)
+  else $error("queue-full drop not counted once");
+
+  // Follow departures in unwrapped time, because a departure held by a stalled launcher can be
+  // older than half the booking range when it leaves
+  longint unsigned lt_unwrapped;
+  bt_t             lt_previous;
+  longint unsigned booked_start [$];
+  longint unsigned booked_end   [$];
+  longint unsigned launched_end;
+  bit              launched;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lt_unwrapped = 0;
+      lt_previous  = time_calendar_now;
+      booked_start.delete();
+      booked_end.delete();
+      launched = 1'b0;
+    end else if (reset_seen) begin
+      lt_unwrapped = lt_unwrapped + 64'(bt_t'(time_calendar_now - lt_previous));
+      lt_previous  = time_calendar_now;
+      if (calendar_launch_valid && launch_calendar_ready && booked_start.size() > 0) begin
+        if (launched && booked_start[0] < launched_end) begin
+          $error("departure at %h leaves before the one ahead of it ends at %h",
+                 bt_t'(booked_start[0]), bt_t'(launched_end));
+        end
+        launched = 1'b1;
+        launched_end = booked_end[0];
+        void'(booked_start.pop_front());
+        void'(booked_end.pop_front());
+      end
+      if (push) begin
+        booked_start.push_back(lt_unwrapped + 64'($signed(bt_t'(departure.start - time_calendar_now)
+                               )));
+        booked_end.push_back(lt_unwrapped + 64'($signed(bt_t'(finish_bt - time_calendar_now))));
+      end
+    end
+  end
+
   // Queues only take what fits
   protected_fits :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -303,34 +386,43 @@ module hfg_booker_calendar_checker
 endmodule
 
 bind hfg_calendar hfg_booker_calendar_checker calendar_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .candidate_valid_q    (candidate_valid_q),
-    .push                 (push),
-    .book_tail            (book_tail),
-    .grant                (grant),
-    .departure            (departure),
-    .tail_finish          (tail_finish),
-    .header_finish        (header_finish),
-    .select_horizon_q     (select_horizon_q),
-    .next_free_q          (next_free_q),
-    .time_calendar_now    (time_calendar_now),
-    .time_calendar_setup  (time_calendar_setup),
-    .calendar_header_grant(calendar_header_grant),
-    .protected_push       (protected_push),
-    .protected_count      (protected_count),
-    .best_effort_push     (best_effort_push),
-    .best_effort_count    (best_effort_count),
-    .departure_count      (departure_count),
-    .start                (start),
-    .best_effort_take     (best_effort_take),
-    .best_effort_valid    (best_effort_valid),
-    .best_effort_pop      (best_effort_pop),
-    .select_valid_q       (select_valid_q),
-    .select_protect_q     (select_protect_q),
-    .select_best_effort_q (select_best_effort_q),
-    .hold_valid_q         (hold_valid_q),
-    .hold_stop_q          (hold_stop_q),
-    .tracker_calendar_view(tracker_calendar_view),
-    .calendar_stats_event (calendar_stats_event)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .candidate_valid_q       (candidate_valid_q),
+    .push                    (push),
+    .book_tail               (book_tail),
+    .grant                   (grant),
+    .departure               (departure),
+    .tail_finish             (tail_finish),
+    .header_finish           (header_finish),
+    .select_horizon_q        (select_horizon_q),
+    .next_free_q             (next_free_q),
+    .time_calendar_now       (time_calendar_now),
+    .time_calendar_setup     (time_calendar_setup),
+    .calendar_header_grant   (calendar_header_grant),
+    .protected_push          (protected_push),
+    .protected_count         (protected_count),
+    .best_effort_push        (best_effort_push),
+    .best_effort_count       (best_effort_count),
+    .departure_count         (departure_count),
+    .start                   (start),
+    .best_effort_take        (best_effort_take),
+    .best_effort_valid       (best_effort_valid),
+    .best_effort_pop         (best_effort_pop),
+    .select_valid_q          (select_valid_q),
+    .select_protect_q        (select_protect_q),
+    .select_best_effort_q    (select_best_effort_q),
+    .hold_valid_q            (hold_valid_q),
+    .hold_stop_q             (hold_stop_q),
+    .tracker_calendar_view   (tracker_calendar_view),
+    .calendar_stats_event    (calendar_stats_event),
+    .tail_request            (tail_request),
+    .calendar_mode_tail_ready(calendar_mode_tail_ready),
+    .drop_space              (drop_space),
+    .intake_drop             (intake_drop),
+    .picked_request          (picked_request),
+    .protected_inflight      (protected_inflight),
+    .best_effort_inflight    (best_effort_inflight),
+    .calendar_launch_valid   (calendar_launch_valid),
+    .launch_calendar_ready   (launch_calendar_ready)
 );

@@ -37,7 +37,6 @@ module hfg_booker_checker
   end
 
   localparam int unsigned RESULT_LATENCY = 4;
-  localparam int unsigned END_W = BT_W + BYTE_TIME_FRAC_W - BT_FRAC_W;
 
   // Cycles since reset, for properties that look back
   int unsigned cycles_q;
@@ -126,10 +125,7 @@ module hfg_booker_checker
   else $error("booker handshake signal unknown");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic   seen_q;
-    logic [END_W-1:0] end_q;
-    bt_t    end_bt;
-    logic   launch;
+    logic launch;
 
     // Tail request handshake
     tail_held :
@@ -145,41 +141,8 @@ module hfg_booker_checker
         booker_mode_tail_ready[port] |-> mode_booker_tail_valid[port])
     else $error("tail ready without a request on ingress %0d", port);
 
-    // Departures leave in order and never overlap, with durations worked out here
+    // The calendar checker follows the order and overlap of departures in unwrapped time
     assign launch = booker_launch_valid[port] && launch_booker_ready[port];
-    assign end_bt = end_q[END_W-1-:BT_W];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        seen_q <= 1'b0;
-        end_q  <= '0;
-      end else if (launch) begin
-        seen_q <= 1'b1;
-        end_q <= (END_W'(booker_launch_departure[port].start) <<
-            (BYTE_TIME_FRAC_W - BT_FRAC_W)) + END_W'(
-            (32'(booker_launch_departure[port].length) +
-             32'(regs_booker_config.port[port].overhead)) * 64'(time_booker_byte_time[port]));
-      end else if (bt_before(end_bt, time_booker_now)) begin
-        // A departure that has ended is dropped from view before its time can wrap
-        end_q <= END_W'(time_booker_now) << (BYTE_TIME_FRAC_W - BT_FRAC_W);
-      end
-    end
-
-    departures_apart :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch && seen_q |-> !bt_before(
-        booker_launch_departure[port].start, end_bt
-    ))
-    else
-      $error(
-          "port %0d: departure at %h overlaps the one before, which ends at %h",
-          port,
-          $sampled(
-              booker_launch_departure[port].start
-          ),
-          $sampled(
-              end_bt
-          )
-      );
 
     // A best-effort departure limited by a window may launch a period late and still clear it
     best_effort_slack :

@@ -1,6 +1,7 @@
 // Mode selector checker
 module hfg_mode_select_checker
   import hfg_pkg::*;
+  import hfg_mode_pkg::*;
 (
     input logic                             clk,
     input logic                             rst_n,
@@ -9,6 +10,7 @@ module hfg_mode_select_checker
     input logic             [NUM_PORTS-1:0] buffer_mode_tail_valid,
     input tail_record_t     [NUM_PORTS-1:0] buffer_mode_tail,
     input logic             [NUM_PORTS-1:0] mode_buffer_tail_ready,
+    input logic             [NUM_PORTS-1:0] mode_admit_context_free,
     input config_t                          regs_mode_config,
     input logic             [NUM_PORTS-1:0] mode_buffer_decision_valid,
     input header_decision_t [NUM_PORTS-1:0] mode_buffer_decision,
@@ -24,7 +26,10 @@ module hfg_mode_select_checker
     input logic                             buffer_mode_release_ready,
     input logic             [NUM_PORTS-1:0] tail_matched,
     input logic             [NUM_PORTS-1:0] head_cut_through,
-    input logic                             desc_context_full
+    input logic             [NUM_PORTS-1:0] head_valid,
+    input context_t         [NUM_PORTS-1:0] head_entry,
+    input logic             [NUM_PORTS-1:0] context_push,
+    input logic             [NUM_PORTS-1:0] context_full
 );
 
   // Check only after the first reset, because the design starts from unknown values
@@ -73,10 +78,6 @@ module hfg_mode_select_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode_booker_header_valid |-> ##RESULT_LATENCY booker_mode_header_result_valid)
   else $error("header result missing");
-
-  context_kept :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) class_mode_desc_valid |-> !desc_context_full)
-  else $error("frame context queue of ingress %0d full", $sampled(class_mode_desc.ingress));
 
   // Release handshake
   release_held :
@@ -130,6 +131,35 @@ module hfg_mode_select_checker
         booker_mode_header_result.seq == mode_buffer_decision[port].seq)
     else $error("ingress %0d: cut-through without a grant", port);
 
+    // Contexts never overflow, because admission holds each ingress below their count
+    context_kept :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        context_push[port] |-> !context_full[port])
+    else $error("ingress %0d: frame context pushed into a full queue", port);
+
+    tail_pairs_context :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        buffer_mode_tail_valid[port] && head_valid[port] |->
+        head_entry[port].seq == buffer_mode_tail[port].seq)
+    else
+      $error(
+          "ingress %0d: tail record %0d meets the context of frame %0d",
+          port,
+          $sampled(
+              buffer_mode_tail[port].seq
+          ),
+          $sampled(
+              head_entry[port].seq
+          )
+      );
+
+    context_credit :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        mode_admit_context_free[port] == $past(
+        buffer_mode_tail_valid[port] && mode_buffer_tail_ready[port]
+    ))
+    else $error("ingress %0d: admission credit not returned once per tail record", port);
+
     // Tail records and requests
     tail_held :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -175,6 +205,7 @@ bind hfg_mode_select hfg_mode_select_checker mode_select_checker (
     .buffer_mode_tail_valid         (buffer_mode_tail_valid),
     .buffer_mode_tail               (buffer_mode_tail),
     .mode_buffer_tail_ready         (mode_buffer_tail_ready),
+    .mode_admit_context_free        (mode_admit_context_free),
     .regs_mode_config               (regs_mode_config),
     .mode_buffer_decision_valid     (mode_buffer_decision_valid),
     .mode_buffer_decision           (mode_buffer_decision),
@@ -190,5 +221,8 @@ bind hfg_mode_select hfg_mode_select_checker mode_select_checker (
     .buffer_mode_release_ready      (buffer_mode_release_ready),
     .tail_matched                   (tail_matched),
     .head_cut_through               (head_cut_through),
-    .desc_context_full              (desc_context_full)
+    .head_valid                     (head_valid),
+    .head_entry                     (head_entry),
+    .context_push                   (context_push),
+    .context_full                   (context_full)
 );

@@ -54,6 +54,8 @@ module hfg_booker
   bt_t                                           setup_horizon_q;
   bt_t                                           horizon_q;
   bt_t                                           horizon_ptp_q;
+  bt_t                                           past_q;
+  bt_t                                           past_ptp_q;
   overhead_time_t [NUM_PORTS-1:0]                overhead_time_q;
   bt_t                                           guard_q;
   bt_t                                           guard_period_q;
@@ -108,6 +110,17 @@ module hfg_booker
       setup_horizon_q <= time_booker_setup + latency_to_bt(regs_booker_config.min_latency);
       horizon_q <= setup_horizon_q;
       horizon_ptp_q <= setup_horizon_q - gap_q;
+    end
+  end
+
+  // Keep a time already past, alone and less the PTP gap, to stand in for late earliest times
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_q <= '0;
+      past_ptp_q <= '0;
+    end else begin
+      past_q <= time_booker_now;
+      past_ptp_q <= time_booker_now - gap_q;
     end
   end
 
@@ -334,6 +347,8 @@ module hfg_booker
         .booker_calendar_gap          (gap_q),
         .booker_calendar_horizon      (horizon_q),
         .booker_calendar_horizon_ptp  (horizon_ptp_q),
+        .booker_calendar_past         (past_q),
+        .booker_calendar_past_ptp     (past_ptp_q),
         .booker_calendar_overhead_time(overhead_time_q[port]),
         .tracker_calendar_view        (view),
         .tracker_calendar_commit      (committed),

@@ -4,12 +4,16 @@ package hfg_booker_pkg;
   import hfg_pkg::*;
 
   // Queue depths per calendar
-  localparam int unsigned PROTECTED_DEPTH = 8;
+  localparam int unsigned PROTECTED_DEPTH = 32;
   localparam int unsigned BEST_EFFORT_DEPTH = 32;
-  localparam int unsigned DEPARTURE_DEPTH = 8;
+  localparam int unsigned DEPARTURE_DEPTH = 128;
+  localparam int unsigned DROPPED_DEPTH = 4;
   localparam int unsigned PROTECTED_COUNT_W = $clog2(PROTECTED_DEPTH) + 1;
   localparam int unsigned BEST_EFFORT_COUNT_W = $clog2(BEST_EFFORT_DEPTH) + 1;
   localparam int unsigned DEPARTURE_COUNT_W = $clog2(DEPARTURE_DEPTH) + 1;
+
+  // Queue age tick at 2^16 ns, which no store-and-forward latency reaches
+  localparam int unsigned AGE_TICK_BIT = BT_FRAC_W + 16;
 
   // Booking time with its residue, at 2^-40 ns
   localparam int unsigned FINE_W = BT_W + RESIDUE_W;

@@ -22,6 +22,8 @@ module hfg_calendar
     input  bt_t                            booker_calendar_gap,
     input  bt_t                            booker_calendar_horizon,
     input  bt_t                            booker_calendar_horizon_ptp,
+    input  bt_t                            booker_calendar_past,
+    input  bt_t                            booker_calendar_past_ptp,
     input  overhead_time_t                 booker_calendar_overhead_time,
     input  window_view_t                   tracker_calendar_view,
     input  logic                           tracker_calendar_commit,
@@ -70,13 +72,13 @@ module hfg_calendar
 
   // Intake arbitration
   logic           [          NUM_PORTS-1:0] tail_request;
-  logic           [          NUM_PORTS-1:0] tail_protect;
   logic           [          NUM_PORTS-1:0] tail_eligible;
   logic           [          NUM_PORTS-1:0] tail_pick;
   port_t                                    intake_pointer_q;
   book_req_t                                picked_request;
   logic                                     accept;
   logic                                     drop;
+  logic                                     drop_space;
   logic                                     protected_space;
   logic                                     best_effort_space;
   logic           [                    1:0] protected_inflight;
@@ -103,6 +105,8 @@ module hfg_calendar
   logic                                     best_effort_ready;
   queued_t                                  best_effort_head;
   logic           [BEST_EFFORT_COUNT_W-1:0] best_effort_count;
+  logic                                     protected_late;
+  logic                                     best_effort_late;
   logic                                     pending_protected;
   logic                                     pending_best_effort;
 
@@ -116,6 +120,7 @@ module hfg_calendar
   logic           [                    1:0] take_header;
   logic                                     start;
   queued_t                                  tail_head;
+  logic                                     tail_head_late;
   step_request_t                            step_next;
 
   // Candidate stage
@@ -185,19 +190,27 @@ module hfg_calendar
   bt_t                                      hold_stop_q;
   logic                                     deadline_valid_q;
   bt_t                                      deadline_q;
+  logic                                     deadline_passed_q;
   logic                                     gap_release_valid_q;
   release_req_t                             gap_release_q;
   logic                                     intake_drop;
 
+  // Frames dropped at the intake, waiting for the release register
+  logic                                     dropped_valid;
+  logic                                     dropped_pop;
+  release_req_t                             dropped_head;
+  release_req_t                             dropped_entry;
+  logic                                     dropped_full;
+
   // Departure queue
   logic           [  DEPARTURE_COUNT_W-1:0] departure_count;
+  logic                                     departure_pop;
 
   // Pick one tail request per cycle, round-robin over ingress ports
   always_comb begin
     for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
       tail_request[ingress] = mode_calendar_tail_valid[ingress] &&
           (mode_calendar_tail[ingress].egress == PORT);
-      tail_protect[ingress] = mode_calendar_tail[ingress].protect;
     end
   end
 
@@ -209,14 +222,11 @@ module hfg_calendar
   assign best_effort_space =
       (32'(best_effort_count) + 32'(best_effort_inflight)) < BEST_EFFORT_DEPTH;
 
-  // A no-gap drop waiting for the release register goes before a full-queue drop
-  assign tail_eligible = tail_request & ((tail_protect & {NUM_PORTS{protected_space}}) |
-      (~tail_protect & {NUM_PORTS{best_effort_space ||
-      (release_calendar_grant && !gap_release_valid_q)}}));
+  // Take a request whatever its queue holds, so an ingress never waits on a full queue
+  assign drop_space = !dropped_full;
+  assign tail_eligible = tail_request & {NUM_PORTS{drop_space}};
   assign tail_pick = round_robin(tail_eligible, intake_pointer_q);
   assign calendar_mode_tail_ready = tail_pick;
-  assign calendar_release_want = gap_release_valid_q ||
-      (|(tail_request & ~tail_protect) && !best_effort_space);
 
   always_comb begin
     picked_request = '0;
@@ -228,7 +238,7 @@ module hfg_calendar
   end
 
   assign accept = |tail_pick;
-  assign drop = accept && !picked_request.protect && !best_effort_space;
+  assign drop = accept && (picked_request.protect ? !protected_space : !best_effort_space);
   assign intake_drop = drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -239,12 +249,35 @@ module hfg_calendar
     end
   end
 
-  // Release a dropped best-effort frame
-  assign calendar_release_valid = (release_calendar_grant && gap_release_valid_q) || intake_drop;
-  assign calendar_release.head_cell = gap_release_valid_q ? gap_release_q.head_cell :
-      picked_request.head_cell;
-  assign calendar_release.length = gap_release_valid_q ? gap_release_q.length :
-      picked_request.length;
+  // Queue the lists of dropped frames for the release register
+  assign dropped_entry.head_cell = picked_request.head_cell;
+  assign dropped_entry.length = picked_request.length;
+
+  // The queue's flags repeat its count, and the intake stops while it is full.
+  /* verilator lint_off PINCONNECTEMPTY */
+  hfg_fifo #(
+      .WIDTH($bits(release_req_t)),
+      .DEPTH(DROPPED_DEPTH)
+  ) dropped_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(intake_drop),
+      .push_ready(),
+      .push_data (dropped_entry),
+      .pop_valid (dropped_valid),
+      .pop_ready (dropped_pop),
+      .pop_data  (dropped_head),
+      .count     (),
+      .full      (dropped_full),
+      .empty     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Release a no-gap drop first, then the oldest intake drop
+  assign calendar_release_want = gap_release_valid_q || dropped_valid;
+  assign calendar_release_valid = release_calendar_grant;
+  assign dropped_pop = release_calendar_grant && !gap_release_valid_q;
+  assign calendar_release = gap_release_valid_q ? gap_release_q : dropped_head;
 
   // Register the accepted request
   always_ff @(posedge clk or negedge rst_n) begin
@@ -298,28 +331,26 @@ module hfg_calendar
   assign protected_push   = second_valid_q && intake_second_q.request.protect;
   assign best_effort_push = second_valid_q && !intake_second_q.request.protect;
 
-  // The queue's flags repeat its count, and pushes are held to the space counted here.
-  /* verilator lint_off PINCONNECTEMPTY */
-  hfg_fifo #(
+  // Queue each class in RAM, pushed only into space counted at the intake
+  hfg_ram_queue #(
       .WIDTH($bits(queued_t)),
       .DEPTH(PROTECTED_DEPTH)
   ) protected_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(protected_push),
-      .push_ready(),
       .push_data (intake_queued),
-      .pop_valid (protected_valid),
-      .pop_ready (protected_take),
-      .pop_data  (protected_head),
-      .count     (protected_count),
-      .full      (),
-      .empty     ()
+      .head_valid(protected_valid),
+      .head      (protected_head),
+      .pop       (protected_take),
+      .count     (protected_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Best-effort requests stay at the head until they are booked or dropped
-  hfg_best_effort_queue best_effort_queue (
+  hfg_ram_queue #(
+      .WIDTH($bits(queued_t)),
+      .DEPTH(BEST_EFFORT_DEPTH)
+  ) best_effort_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(best_effort_push),
@@ -330,8 +361,35 @@ module hfg_calendar
       .count     (best_effort_count)
   );
 
+  // Mark queued requests whose earliest time has surely passed, before their age can wrap
+  hfg_queue_age #(
+      .DEPTH   (PROTECTED_DEPTH),
+      .TIME_W  (BT_W),
+      .TICK_BIT(AGE_TICK_BIT)
+  ) protected_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (time_calendar_now),
+      .push     (protected_push),
+      .pop      (protected_take),
+      .head_late(protected_late)
+  );
+
+  hfg_queue_age #(
+      .DEPTH   (BEST_EFFORT_DEPTH),
+      .TIME_W  (BT_W),
+      .TICK_BIT(AGE_TICK_BIT)
+  ) best_effort_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (time_calendar_now),
+      .push     (best_effort_push),
+      .pop      (best_effort_pop),
+      .head_late(best_effort_late)
+  );
+
   // Requests of each class still waiting for a booking
-  assign pending_protected = protected_valid || (first_valid_q &&
+  assign pending_protected = (protected_count != '0) || (first_valid_q &&
       intake_first_q.protect) || (second_valid_q && intake_second_q.request.protect);
   assign pending_best_effort = (best_effort_count != '0) || (first_valid_q &&
       !intake_first_q.protect) || (second_valid_q &&
@@ -362,7 +420,8 @@ module hfg_calendar
   assign best_effort_ready = best_effort_valid && !best_effort_busy &&
       (!hold_valid_q || hold_release_q) && tracker_calendar_view.ready && !gap_release_valid_q;
 
-  // Serve protected headers, protected tails, best-effort headers, then best-effort tails
+  // Serve protected headers, protected tails, best-effort headers, then best-effort tails. A
+  // protected tail whose head is still on its way from the RAM holds back everything after it.
   always_comb begin
     take_header = '0;
     protected_take = 1'b0;
@@ -372,8 +431,8 @@ module hfg_calendar
         take_header[1] = 1'b1;
       end else if (header_protected[0]) begin
         take_header[0] = 1'b1;
-      end else if (protected_valid) begin
-        protected_take = 1'b1;
+      end else if (protected_count != '0) begin
+        protected_take = protected_valid;
       end else if (header_best_effort[1]) begin
         take_header[1] = 1'b1;
       end else if (header_best_effort[0]) begin
@@ -389,6 +448,7 @@ module hfg_calendar
 
   // The tail head is chosen by queue state alone to keep the compares off the wide path
   assign tail_head = protected_valid ? protected_head : best_effort_head;
+  assign tail_head_late = protected_valid ? protected_late : best_effort_late;
 
   always_comb begin
     step_next.header = |take_header;
@@ -405,6 +465,12 @@ module hfg_calendar
       step_next.ptp = header_calendar_offer[0].ptp;
       step_next.earliest = header_calendar_offer[0].departure;
       step_next.earliest_adjusted = header_calendar_offer[0].departure_adjusted;
+    end else if (tail_head_late) begin
+      step_next.protect = tail_head.protect;
+      step_next.ptp = tail_head.status.ptp_event;
+      step_next.earliest = booker_calendar_past;
+      step_next.earliest_adjusted = tail_head.status.ptp_event ? booker_calendar_past_ptp :
+          booker_calendar_past;
     end else begin
       step_next.protect = tail_head.protect;
       step_next.ptp = tail_head.status.ptp_event;
@@ -528,7 +594,7 @@ module hfg_calendar
   // A best-effort tail waits out a window it meets, or is dropped on meeting it a cycle later
   assign tail_best_effort = select_valid_q && select_best_effort_q;
   assign tail_blocked = tail_best_effort && tail_block;
-  assign gap_drop = tail_blocked && deadline_valid_q && tail_over;
+  assign gap_drop = tail_blocked && deadline_valid_q && (tail_over || deadline_passed_q);
   assign tail_hold = tail_blocked && !gap_drop;
   assign best_effort_pop = (tail_best_effort && tail_pass.ok) || gap_drop;
 
@@ -549,13 +615,14 @@ module hfg_calendar
   end
 
   // Release once LT plus the launcher set-up time reaches the window end, when no booking can
-  // start inside the window any more
+  // start inside the window any more. The release is sticky, so a request held up for longer
+  // than half the booking time range never sees the window end come back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_release_q <= 1'b0;
     end else if (tail_hold) begin
       hold_release_q <= 1'b0;
-    end else begin
+    end else if (!hold_release_q) begin
       hold_release_q <= !bt_before(time_calendar_setup, hold_stop_q);
     end
   end
@@ -573,6 +640,17 @@ module hfg_calendar
   always_ff @(posedge clk) begin
     if (tail_hold && !deadline_valid_q) begin
       deadline_q <= tail_block_deadline;
+    end
+  end
+
+  // Note a no-gap deadline once LT has passed it, for the same reason
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_passed_q <= 1'b0;
+    end else if (!deadline_valid_q) begin
+      deadline_passed_q <= 1'b0;
+    end else if (!deadline_passed_q) begin
+      deadline_passed_q <= !bt_before(time_calendar_now, deadline_q);
     end
   end
 
@@ -668,24 +746,21 @@ module hfg_calendar
   end
 
   // Departure queue to the launcher, pushed only into space counted at the start of a step
-  /* verilator lint_off PINCONNECTEMPTY */
-  hfg_fifo #(
+  assign departure_pop = calendar_launch_valid && launch_calendar_ready;
+
+  hfg_ram_queue #(
       .WIDTH($bits(departure_t)),
       .DEPTH(DEPARTURE_DEPTH)
   ) departure_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(push),
-      .push_ready(),
       .push_data (departure),
-      .pop_valid (calendar_launch_valid),
-      .pop_ready (launch_calendar_ready),
-      .pop_data  (calendar_launch_departure),
-      .count     (departure_count),
-      .full      (),
-      .empty     ()
+      .head_valid(calendar_launch_valid),
+      .head      (calendar_launch_departure),
+      .pop       (departure_pop),
+      .count     (departure_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign calendar_tracker_next_free = next_free;
 

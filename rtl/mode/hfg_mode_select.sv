@@ -13,6 +13,7 @@ module hfg_mode_select
     input  logic             [NUM_PORTS-1:0] buffer_mode_tail_valid,
     input  tail_record_t     [NUM_PORTS-1:0] buffer_mode_tail,
     output logic             [NUM_PORTS-1:0] mode_buffer_tail_ready,
+    output logic             [NUM_PORTS-1:0] mode_admit_context_free,
     input  logic             [NUM_PORTS-1:0] buffer_mode_tap_free,
     input  cell_count_t                      buffer_free_cells,
     // Only enables, latencies and the protected reserve are used here.
@@ -34,8 +35,6 @@ module hfg_mode_select
     output mode_event_t      [NUM_PORTS-1:0] mode_stats_event
 );
 
-  localparam int unsigned SEQ_HALF = 1 << (SEQ_W - 1);
-
   // Descriptor stage
   port_t                                            desc_ingress;
   port_t                                            desc_egress;
@@ -44,7 +43,6 @@ module hfg_mode_select
   head_outcome_e                                    desc_outcome;
   logic                                             desc_waiting;
   logic                                             desc_outstanding;
-  logic                                             desc_context_full;
   logic                                             ct_request;
   bt_t                                              ct_departure;
   context_t                                         desc_context;
@@ -62,7 +60,10 @@ module hfg_mode_select
   // Contexts
   logic          [    NUM_PORTS-1:0]                context_push;
   slot_t         [    NUM_PORTS-1:0]                context_slot;
+  // Admission keeps every context queue below full, so only the checker reads the flags.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [    NUM_PORTS-1:0]                context_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [    NUM_PORTS-1:0]                context_decide;
   logic          [    NUM_PORTS-1:0]                head_valid;
   logic          [    NUM_PORTS-1:0]                head_decided;
@@ -70,7 +71,7 @@ module hfg_mode_select
   context_t      [    NUM_PORTS-1:0]                head_entry;
   logic          [    NUM_PORTS-1:0]                context_pop;
   logic          [    NUM_PORTS-1:0][NUM_PORTS-1:0] context_waiting;
-  seq_t          [    NUM_PORTS-1:0]                seen_next_q;
+  logic          [    NUM_PORTS-1:0]                context_free_q;
 
   // Tail stage
   logic          [    NUM_PORTS-1:0]                tail_resolved;
@@ -99,14 +100,12 @@ module hfg_mode_select
     egress_enabled = 1'b0;
     desc_waiting = 1'b0;
     desc_outstanding = 1'b0;
-    desc_context_full = 1'b0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (desc_egress == port_t'(port)) begin
         egress_enabled = regs_mode_config.port[port].enable;
       end
       if (desc_ingress == port_t'(port)) begin
-        desc_outstanding  = outstanding[port];
-        desc_context_full = context_full[port];
+        desc_outstanding = outstanding[port];
         for (int unsigned egress = 0; egress < NUM_PORTS; egress++) begin
           if (desc_egress == port_t'(egress)) begin
             desc_waiting = context_waiting[port][egress] || (request_valid_q[port] &&
@@ -137,8 +136,7 @@ module hfg_mode_select
   // Ask for cut-through only when nothing earlier can be overtaken
   always_comb begin
     ct_request = class_mode_desc_valid && desc_outcome == HEAD_FORWARD &&
-        class_mode_desc.status.ct_allowed && !desc_waiting && !desc_outstanding &&
-        !desc_context_full;
+        class_mode_desc.status.ct_allowed && !desc_waiting && !desc_outstanding;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (desc_ingress == port_t'(port)) begin
         ct_request = ct_request && buffer_mode_tap_free[port];
@@ -247,19 +245,15 @@ module hfg_mode_select
 
   // Frame contexts and tails, per ingress port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ingress
-    // The ingress field of a tail record repeats its port.
+    // The ingress and sequence fields of a tail record repeat what its context holds.
     /* verilator lint_off UNUSEDSIGNAL */
     tail_record_t tail;
-    /* verilator lint_on UNUSEDSIGNAL */
     context_t     head;
-    logic         seq_seen;
-    seq_t         seq_distance;
-    logic         lost;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic         stored_drop;
     logic         oversize;
 
-    assign context_push[port] = class_mode_desc_valid && desc_ingress == port_t'(port) &&
-        !context_full[port];
+    assign context_push[port] = class_mode_desc_valid && desc_ingress == port_t'(port);
 
     hfg_mode_context context_queue (
         .clk                       (clk),
@@ -280,33 +274,19 @@ module hfg_mode_select
         .context_select_waiting    (context_waiting[port])
     );
 
-    // Remember the next sequence number a descriptor will carry
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        seen_next_q[port] <= '0;
-      end else if (class_mode_desc_valid && desc_ingress == port_t'(port)) begin
-        seen_next_q[port] <= class_mode_desc.seq + 1'b1;
-      end
-    end
-
-    // Pair the tail record with its context, or find that its context was never kept
+    // Pair the tail record with the oldest context, which holds the same frame because
+    // both come in frame order and a context never overflows
     assign tail = buffer_mode_tail[port];
     assign head = head_entry[port];
-    assign seq_distance = seen_next_q[port] - tail.seq;
-    assign seq_seen = (seq_distance != '0) && (32'(seq_distance) <= SEQ_HALF);
-    assign tail_matched[port] = buffer_mode_tail_valid[port] && head_valid[port] &&
-        head.seq == tail.seq;
-    assign lost = buffer_mode_tail_valid[port] && !tail_matched[port] && seq_seen;
-    assign tail_resolved[port] = (tail_matched[port] && head_decided[port]) || lost;
+    assign tail_matched[port] = buffer_mode_tail_valid[port] && head_valid[port];
+    assign tail_resolved[port] = tail_matched[port] && head_decided[port];
     assign oversize = (tail.length > head.max_len) || (32'(tail.length) > MAX_FRAME_BYTES);
 
     // Choose the tail outcome, first reason first
     always_comb begin
       tail_event[port] = '0;
       stored_drop = 1'b1;
-      if (lost) begin
-        stored_drop = 1'b1;
-      end else if (head_cut_through[port]) begin
+      if (head_cut_through[port]) begin
         stored_drop = 1'b1;
       end else if (head.outcome == HEAD_DISABLED) begin
         tail_event[port].disabled_drop = 1'b1;
@@ -334,7 +314,18 @@ module hfg_mode_select
     assign request_free[port] = !request_valid_q[port] || booker_mode_tail_ready[port];
     assign mode_buffer_tail_ready[port] = tail_resolved[port] && (tail_forward[port] ?
         request_free[port] : (!tail_release[port] || release_grant[port]));
-    assign context_pop[port] = mode_buffer_tail_ready[port] && tail_matched[port];
+    assign context_pop[port] = mode_buffer_tail_ready[port];
+
+    // Return the admission credit of the frame in the cycle after its context is freed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_free_q[port] <= 1'b0;
+      end else begin
+        context_free_q[port] <= context_pop[port];
+      end
+    end
+
+    assign mode_admit_context_free[port] = context_free_q[port];
 
     // Store-and-forward booking request
     always_comb begin
@@ -372,7 +363,7 @@ module hfg_mode_select
     // Events of this ingress port
     always_comb begin
       mode_stats_event[port] = '0;
-      if (mode_buffer_tail_ready[port] && !lost) begin
+      if (mode_buffer_tail_ready[port]) begin
         mode_stats_event[port] = tail_event[port];
       end
       mode_stats_event[port].cut_through = result_granted && result_stage.ingress == port_t'(port);

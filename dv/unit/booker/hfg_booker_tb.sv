@@ -11,8 +11,8 @@ module hfg_booker_tb;
 
   // Sizes the specification gives for every calendar
   localparam int unsigned BEST_EFFORT_QUEUE = 32;
-  localparam int unsigned PROTECTED_QUEUE = 8;
-  localparam int unsigned DEPARTURE_QUEUE = 8;
+  localparam int unsigned PROTECTED_QUEUE = 32;
+  localparam int unsigned DEPARTURE_QUEUE = 128;
   localparam int RESULT_LATENCY = 4;
 
   // Time base: nominal period 2.353 ns at 2^-32 ns
@@ -46,6 +46,7 @@ module hfg_booker_tb;
     fine_t       earliest;
     longint      accepted;
     int unsigned best_effort_ahead;
+    int unsigned protected_ahead;
     int          outcome;
     bit          resolved;
     bit          granted;
@@ -222,6 +223,28 @@ module hfg_booker_tb;
     forever #1ns clk = ~clk;
   end
 
+  // Queue age marks at a 16-bit time, where half the range passes in a few thousand cycles
+  localparam int unsigned SMALL_TIME_W = 16;
+  localparam int unsigned SMALL_TICK_BIT = 8;
+
+  logic [SMALL_TIME_W-1:0] small_now;
+  logic                    small_push;
+  logic                    small_pop;
+  logic                    small_late;
+
+  hfg_queue_age #(
+      .DEPTH   (4),
+      .TIME_W  (SMALL_TIME_W),
+      .TICK_BIT(SMALL_TICK_BIT)
+  ) small_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (small_now),
+      .push     (small_push),
+      .pop      (small_pop),
+      .head_late(small_late)
+  );
+
   // Testbench state
   longint         cycle;
   int unsigned    errors;
@@ -260,6 +283,10 @@ module hfg_booker_tb;
   int unsigned    refusals;
   int unsigned    accepted_count        [NUM_PORTS];
   int unsigned    accepted_protected    [NUM_PORTS];
+  int unsigned    full_drop_events;
+  int unsigned    presented_id          [NUM_PORTS];
+  longint         presented_cycle       [NUM_PORTS];
+  longint         intake_wait_max;
 
   // Window model
   window_op_t     window_ops            [        $];
@@ -328,6 +355,7 @@ module hfg_booker_tb;
     request.earliest = grid(earliest);
     request.accepted = -1;
     request.best_effort_ahead = 0;
+    request.protected_ahead = 0;
     request.outcome = -1;
     request.resolved = 1'b0;
     request.granted = 1'b0;
@@ -403,6 +431,10 @@ module hfg_booker_tb;
     // Tail requests hold valid until taken
     for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
       if (tail_queue[ingress].size() > 0) begin
+        if (presented_id[ingress] != tail_queue[ingress][0].id) begin
+          presented_id[ingress] = tail_queue[ingress][0].id;
+          presented_cycle[ingress] = cycle + 1;
+        end
         mode_booker_tail_valid[ingress] <= 1'b1;
         mode_booker_tail[ingress] <= to_book(tail_queue[ingress][0]);
       end else begin
@@ -635,6 +667,10 @@ module hfg_booker_tb;
       end
     end
     request.best_effort_ahead = ahead;
+    request.protected_ahead   = pending[request.egress].size() - ahead;
+    if (cycle - presented_cycle[ingress] > intake_wait_max) begin
+      intake_wait_max = cycle - presented_cycle[ingress];
+    end
     pending[request.egress].push_back(request);
     accept_cycle[request.id] = cycle;
     accepted_count[request.egress]++;
@@ -1055,7 +1091,13 @@ module hfg_booker_tb;
       return;
     end
     if (pending[found_port][found].protect) begin
-      fail($sformatf("protected request %0d dropped", pending[found_port][found].id));
+      if (pending[found_port][found].protected_ahead < PROTECTED_QUEUE) begin
+        fail($sformatf(
+             "protected request %0d dropped with %0d protected requests ahead",
+             pending[found_port][found].id,
+             pending[found_port][found].protected_ahead
+             ));
+      end
     end else if (gap_events[found_port] > 0 &&
                  pending[found_port][found].best_effort_ahead < BEST_EFFORT_QUEUE) begin
       gap_events[found_port]--;
@@ -1090,6 +1132,9 @@ module hfg_booker_tb;
         end
         if (booker_stats_event[port].no_gap_drop) begin
           gap_events[port]++;
+        end
+        if (booker_stats_event[port].queue_full_drop) begin
+          full_drop_events++;
         end
       end
       if (booker_buffer_release_valid && buffer_booker_release_ready) begin
@@ -1328,39 +1373,162 @@ module hfg_booker_tb;
     drain("idle wrap header");
   endtask
 
-  // Full best-effort queue drops, a full protected queue holds
+  // Full queues drop and count what they cannot hold, and never keep an ingress waiting
   task automatic test_queue_full();
     int unsigned port;
+    int unsigned other;
     int unsigned drops_before;
-    port = 4 % NUM_PORTS;
+    int unsigned events_before;
+    request_t passing[$];
+    port  = 4 % NUM_PORTS;
+    other = 5 % NUM_PORTS;
     $display("cycle %0d: full queues on port %0d", cycle, port);
     drops_before = drops;
+    events_before = full_drop_events;
+    intake_wait_max = 0;
     accepted_protected[port] = 0;
     launch_stall[port] = 1'b1;
-    for (int unsigned index = 0; index < DEPARTURE_QUEUE + BEST_EFFORT_QUEUE + 5; index++) begin
+
+    // Fill the departure queue at a pace the steps keep up with
+    for (int unsigned index = 0; index < DEPARTURE_QUEUE; index++) begin
+      send_tail(make_request(1'b0, index[0], 1'b0, index, port, 64 + index % 200, now() + ns(100)));
+      wait_cycles(4);
+    end
+    wait_cycles(40);
+
+    // Then each request queue, and a few more of each class
+    for (int unsigned index = 0; index < BEST_EFFORT_QUEUE + 5; index++) begin
       send_tail(make_request(1'b0, 1'b0, 1'b0, index, port, 64 + index, now() + ns(100)));
     end
-    wait_cycles(200);
+    wait_cycles(100);
     for (int unsigned index = 0; index < PROTECTED_QUEUE + 2; index++) begin
       send_tail(make_request(1'b0, 1'b1, 1'b0, index, port, 100 + index, now() + ns(100)));
+    end
+
+    // Frames of the same ingress ports to another egress go on as if nothing were full
+    for (int unsigned index = 0; index < 4; index++) begin
+      request_t request;
+      request = make_request(1'b0, index[0], 1'b0, index, other, 300, now() + ns(100));
+      passing.push_back(request);
+      send_tail(request);
     end
     wait_cycles(100);
     expect_header(1'b1, 6, port, 64, grid(now()) + 10 * period(), 0);
     expect_header(1'b0, 7, port, 64, grid(now()) + 400 * period(), 0);
     wait_cycles(50);
-    if (drops - drops_before != 5) begin
-      fail($sformatf("%0d best-effort drops with the queue full, expected 5", drops - drops_before
+    $display("cycle %0d: %0d drops, %0d counted, longest intake wait %0d cycles", cycle,
+             drops - drops_before, full_drop_events - events_before, intake_wait_max);
+    if (drops - drops_before != 7) begin
+      fail($sformatf(
+           "%0d drops with the queues full, expected 5 best-effort and 2 protected",
+           drops - drops_before
            ));
     end
-    if (accepted_protected[port] != PROTECTED_QUEUE) begin
+    if (full_drop_events - events_before != 7) begin
+      fail($sformatf("%0d queue-full drops counted, expected 7", full_drop_events - events_before));
+    end
+    if (accepted_protected[port] != DEPARTURE_QUEUE / 2 + PROTECTED_QUEUE + 2) begin
       fail($sformatf(
            "%0d protected requests taken with the queues full, expected %0d",
            accepted_protected[port],
-           PROTECTED_QUEUE
+           DEPARTURE_QUEUE / 2 + PROTECTED_QUEUE + 2
            ));
+    end
+    if (intake_wait_max > NUM_PORTS - 1) begin
+      fail($sformatf(
+           "a tail request waited %0d cycles to be taken, more than %0d",
+           intake_wait_max,
+           NUM_PORTS - 1
+           ));
+    end
+    foreach (passing[index]) begin
+      if (!departure_cycle.exists(passing[index].id)) begin
+        fail($sformatf("request %0d to port %0d held behind the full port", passing[index].id, other
+             ));
+      end
     end
     launch_stall[port] = 1'b0;
     drain("queue full");
+  endtask
+
+  // Requests held in the queues while LT moves on by more than half the booking range
+  task automatic test_aging();
+    int unsigned port;
+    port = 3 % NUM_PORTS;
+    $display("cycle %0d: requests held on port %0d while LT passes half the booking range", cycle,
+             port);
+    wait_free(port);
+    launch_stall[port] = 1'b1;
+    for (int unsigned index = 0; index < DEPARTURE_QUEUE + 6; index++) begin
+      send_tail(make_request(
+                1'b0, index[0], index % 3 == 0, index, port, 200 + index % 100, now() + ns(300)));
+      wait_cycles(4);
+    end
+    wait_cycles(100);
+
+    // Step bit 16 of the nanoseconds with every jump, so the queues see time pass
+    jump = ns((1 << 25) + (1 << 16));
+    jump_cycles = 5;
+    wait_cycles(20);
+    launch_stall[port] = 1'b0;
+    drain("aging");
+  endtask
+
+  // Age marks of a 16-bit time: late only once the earliest time has passed, and still late
+  // after half the range, where a plain wrap-aware compare calls the time future again
+  task automatic test_age_compare();
+    longint unsigned small_time;
+    longint unsigned earliest[$];
+    longint unsigned pushed;
+    bit flipped;
+    bit plain_future;
+    logic [SMALL_TIME_W-1:0] difference;
+    $display("cycle %0d: queue age marks at %0d-bit time", cycle, SMALL_TIME_W);
+    small_time = 1000;
+    flipped = 1'b0;
+    pushed = 0;
+    while (pushed < 3 || earliest.size() > 0) begin
+      @(negedge clk);
+
+      // Check the head against its unwrapped earliest time
+      if (earliest.size() > 0) begin
+        difference   = SMALL_TIME_W'(earliest[0]) - small_now;
+        plain_future = !difference[SMALL_TIME_W-1] && difference != '0;
+        if (small_late && small_time <= earliest[0]) begin
+          fail($sformatf(
+               "age mark set at %0d, before the earliest time %0d", small_time, earliest[0]));
+        end
+        if (!small_late && small_time > earliest[0] + 2 * (1 << SMALL_TICK_BIT)) begin
+          fail($sformatf(
+               "age mark still clear at %0d for the earliest time %0d", small_time, earliest[0]));
+        end
+        if (small_time > earliest[0] + (1 << (SMALL_TIME_W - 1)) && plain_future) begin
+          flipped = 1'b1;
+        end
+      end
+
+      // Push three entries, then pop each once it is well past half the range
+      small_push = 1'b0;
+      small_pop  = 1'b0;
+      if (pushed < 3 && small_time >= 1000 + pushed * 9000) begin
+        small_push = 1'b1;
+        earliest.push_back(small_time + 200 + pushed * 20);
+        pushed++;
+      end else if (earliest.size() > 0 &&
+                   small_time > earliest[0] + (1 << (SMALL_TIME_W - 1)) + 3000) begin
+        small_pop = 1'b1;
+        void'(earliest.pop_front());
+      end
+      small_time = small_time + 7;
+      small_now  = SMALL_TIME_W'(small_time);
+    end
+    small_push = 1'b0;
+    small_pop  = 1'b0;
+    if (!flipped) begin
+      fail("the plain compare never saw a passed time as future, so the test proved nothing");
+    end
+    $display("cycle %0d: age marks held past half the range, where the plain compare flipped",
+             cycle);
   endtask
 
   // A cut-through request must not pass a tail request of its own class
@@ -1783,6 +1951,15 @@ module hfg_booker_tb;
     mode_booker_tail = '0;
     launch_booker_ready = '0;
     buffer_booker_release_ready = 1'b0;
+    small_now = '0;
+    small_push = 1'b0;
+    small_pop = 1'b0;
+    full_drop_events = 0;
+    intake_wait_max = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      presented_id[port] = '1;
+      presented_cycle[port] = 0;
+    end
     time_booker_now = to_bt(lt);
     time_booker_setup = to_bt(lt + 3 * increment);
 
@@ -1800,6 +1977,8 @@ module hfg_booker_tb;
     test_starvation();
     test_idle_wrap();
     test_queue_full();
+    test_aging();
+    test_age_compare();
     test_pending();
     test_random();
     test_window_jumbo();

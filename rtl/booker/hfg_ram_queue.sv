@@ -1,58 +1,61 @@
-// Best-effort request queue
-module hfg_best_effort_queue
-  import hfg_pkg::*;
-  import hfg_booker_pkg::*;
-(
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              push_valid,
-    input  queued_t                           push_data,
-    output logic                              head_valid,
-    output queued_t                           head,
-    input  logic                              pop,
-    output logic    [BEST_EFFORT_COUNT_W-1:0] count
+// Calendar queue in RAM
+module hfg_ram_queue #(
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 32,
+    localparam int unsigned COUNT_W = $clog2(DEPTH) + 1
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push_valid,
+    input  logic [  WIDTH-1:0] push_data,
+    output logic               head_valid,
+    output logic [  WIDTH-1:0] head,
+    input  logic               pop,
+    output logic [COUNT_W-1:0] count
 );
 
-  localparam int unsigned WORDS = BEST_EFFORT_DEPTH / 2;
+  localparam int unsigned WORDS = DEPTH / 2;
   localparam int unsigned POINTER_W = $clog2(WORDS);
   localparam int unsigned STORED_W = POINTER_W + 1;
 
   // Two requests per RAM word, the older one in the low half
+  typedef logic [WIDTH-1:0] entry_t;
+
   typedef struct packed {
-    queued_t newer;
-    queued_t older;
+    entry_t newer;
+    entry_t older;
   } pair_t;
 
   typedef logic [1:0] front_count_t;
 
   // Front of the queue: the head and the request behind it
-  queued_t      [                    1:0] front_q;
-  queued_t      [                    1:0] front_next;
-  front_count_t                           front_count_q;
-  front_count_t                           front_count_next;
-  front_count_t                           remaining;
+  entry_t       [          1:0] front_q;
+  entry_t       [          1:0] front_next;
+  front_count_t                 front_count_q;
+  front_count_t                 front_count_next;
+  front_count_t                 remaining;
 
   // Request waiting for a partner before it is written
-  logic                                   pending_valid_q;
-  queued_t                                pending_q;
+  logic                         pending_valid_q;
+  entry_t                       pending_q;
 
   // RAM words
-  logic         [          POINTER_W-1:0] write_pointer_q;
-  logic         [          POINTER_W-1:0] read_pointer_q;
-  logic         [           STORED_W-1:0] stored_q;
-  logic                                   reading_q;
-  logic                                   direct;
-  logic                                   pending_to_front;
-  logic                                   push_to_front;
-  logic                                   push_behind;
-  logic                                   write;
-  logic                                   read;
-  pair_t                                  write_data;
-  pair_t                                  read_data;
-  logic         [BEST_EFFORT_COUNT_W-1:0] count_q;
+  logic         [POINTER_W-1:0] write_pointer_q;
+  logic         [POINTER_W-1:0] read_pointer_q;
+  logic         [ STORED_W-1:0] stored_q;
+  logic                         reading_q;
+  logic                         direct;
+  logic                         pending_to_front;
+  logic                         push_to_front;
+  logic                         push_behind;
+  logic                         write;
+  logic                         read;
+  pair_t                        write_data;
+  pair_t                        read_data;
+  logic         [  COUNT_W-1:0] count_q;
 
-  if ((BEST_EFFORT_DEPTH % 2) != 0 || WORDS < 2) begin : g_bad_depth
-    $error("hfg_best_effort_queue needs an even depth of at least 4");
+  if ((DEPTH % 2) != 0 || WORDS < 2) begin : g_bad_depth
+    $error("hfg_ram_queue needs an even depth of at least 4");
   end
 
   // Move requests straight to the front while nothing older is stored or on its way
