@@ -1,6 +1,7 @@
 dv/checkers/hfg_cell_reader_bind.sv
 dv/checkers/hfg_cell_reader_checker.sv
 dv/checkers/hfg_fifo_checker.sv
+dv/checkers/hfg_ram_queue_checker.sv
 dv/checkers/hfg_ram_1r1w_checker.sv
 dv/checkers/hfg_ram_sp_checker.sv
 dv/checkers/hfg_reset_sync_checker.sv
@@ -9,10 +10,12 @@ dv/checkers/hfg_booker_calendar_checker.sv
 dv/checkers/hfg_mode_select_checker.sv
 dv/checkers/hfg_launcher_checker.sv
 dv/checkers/hfg_launcher_bind.sv
+dv/checkers/hfg_classifier_admit_checker.sv
 dv/checkers/hfg_classifier_checker.sv
 dv/checkers/hfg_classifier_queue_checker.sv
 dv/checkers/hfg_classifier_table_checker.sv
 dv/checkers/hfg_classifier_bind.sv
+dv/checkers/hfg_classifier_admit_bind.sv
 dv/checkers/hfg_pon_sched_checker.sv
 dv/checkers/hfg_pon_sched_order_checker.sv
 dv/checkers/hfg_pon_sched_bind.sv

@@ -10,7 +10,8 @@ rtl/pon/hfg_pon_table.sv
 rtl/pon/hfg_pon_issue.sv
 rtl/pon/hfg_pon_sched.sv
 rtl/booker/hfg_booker_pkg.sv
-rtl/booker/hfg_best_effort_queue.sv
+rtl/booker/hfg_ram_queue.sv
+rtl/booker/hfg_queue_age.sv
 rtl/booker/hfg_window_table.sv
 rtl/booker/hfg_window_tracker.sv
 rtl/booker/hfg_window_check.sv
@@ -34,6 +35,7 @@ rtl/classifier/hfg_header_queue.sv
 rtl/classifier/hfg_lookup_arbiter.sv
 rtl/classifier/hfg_flow_rate.sv
 rtl/classifier/hfg_flow_table.sv
+rtl/classifier/hfg_rx_admit.sv
 rtl/classifier/hfg_classifier.sv
 rtl/time/hfg_time_pkg.sv
 rtl/regs/hfg_regs_pkg.sv

@@ -58,19 +58,35 @@ module hfg_top
   );
 
   // RX acceptance
+  logic  [NUM_PORTS-1:0] rx_accept_valid;
   logic  [NUM_PORTS-1:0] rx_core_valid;
   beat_t [NUM_PORTS-1:0] rx_core_beat;
+  logic  [NUM_PORTS-1:0] admit_class_drop;
+  logic  [NUM_PORTS-1:0] class_buffer_runt;
+  logic  [NUM_PORTS-1:0] mode_admit_context_free;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       rx_tready[port]              = reset_core_n;
-      rx_core_valid[port]          = rx_tvalid[port] & reset_core_n;
+      rx_accept_valid[port]        = rx_tvalid[port] & reset_core_n;
       rx_core_beat[port].data      = rx_tdata[port];
       rx_core_beat[port].keep      = rx_tkeep[port];
       rx_core_beat[port].last      = rx_tlast[port];
       rx_core_beat[port].fcs_error = rx_fcs_error[port] & rx_tlast[port];
     end
   end
+
+  // Admit whole frames while their ingress has room for them in flight
+  hfg_rx_admit u_rx_admit (
+      .clk                    (clk),
+      .rst_n                  (reset_core_n),
+      .rx_admit_valid         (rx_accept_valid),
+      .rx_admit_last          (rx_tlast),
+      .class_admit_runt       (class_buffer_runt),
+      .mode_admit_context_free(mode_admit_context_free),
+      .admit_core_valid       (rx_core_valid),
+      .admit_class_drop       (admit_class_drop)
+  );
 
   // Time base outputs
   lt_t                                           time_lt;
@@ -154,7 +170,9 @@ module hfg_top
   hfg_classifier u_classifier (
       .clk                  (clk),
       .rst_n                (reset_core_n),
-      .rx_class_valid       (rx_core_valid),
+      .rx_class_valid       (rx_accept_valid),
+      .admit_class_valid    (rx_core_valid),
+      .admit_class_drop     (admit_class_drop),
       .rx_class_beat        (rx_core_beat),
       .rx_class_sfd         (rx_sfd_ts),
       .time_class_now       (time_bt_now),
@@ -165,6 +183,7 @@ module hfg_top
       .regs_class_flow_entry(regs_class_flow_entry),
       .class_mode_desc_valid(class_mode_desc_valid),
       .class_mode_desc      (class_mode_desc),
+      .class_buffer_runt    (class_buffer_runt),
       .class_stats_event    (class_stats_event)
   );
 
@@ -175,6 +194,7 @@ module hfg_top
       .rx_buffer_valid            (rx_core_valid),
       .rx_buffer_beat             (rx_core_beat),
       .time_buffer_now            (time_bt_now),
+      .class_buffer_runt          (class_buffer_runt),
       .mode_buffer_decision_valid (mode_buffer_decision_valid),
       .mode_buffer_decision       (mode_buffer_decision),
       .buffer_mode_tap_free       (buffer_mode_tap_free),
@@ -216,6 +236,7 @@ module hfg_top
       .buffer_mode_tail_valid         (buffer_mode_tail_valid),
       .buffer_mode_tail               (buffer_mode_tail),
       .mode_buffer_tail_ready         (mode_buffer_tail_ready),
+      .mode_admit_context_free        (mode_admit_context_free),
       .buffer_mode_tap_free           (buffer_mode_tap_free),
       .buffer_free_cells              (buffer_free_cells),
       .regs_mode_config               (regs_config),

@@ -2,7 +2,7 @@
 module hfg_cell_buffer_staging_checker
   import hfg_pkg::*;
 #(
-    parameter int unsigned FRAME_SLOTS = 16
+    parameter int unsigned FRAME_SLOTS = 8
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -11,6 +11,12 @@ module hfg_cell_buffer_staging_checker
     input logic                           allocate,
     input logic                           head_release,
     input logic                           start,
+    input logic                           runt,
+    input logic                           runt_rollback,
+    input logic                           drop_q,
+    input logic [                    1:0] beat_q,
+    input logic [            STAGING_W:0] allocate_q,
+    input logic [          STAGING_W-1:0] chunk_q,
     input logic [$clog2(FRAME_SLOTS)-1:0] rx_slot,
     input logic [        FRAME_SLOTS-1:0] slot_valid,
     input logic                           writer_staging_emit,
@@ -56,6 +62,17 @@ module hfg_cell_buffer_staging_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode_staging_decision_valid |-> slot_valid[decision_slot])
   else $error("header decision for a frame that has not started");
+
+  // Runts end inside their first chunk, which is the newest one
+  runt_in_first_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      runt && !start |-> drop_q || beat_q < 2'd3)
+  else $error("runt past its first chunk");
+
+  runt_rollback_newest :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      runt_rollback |-> used != '0 && chunk_q == STAGING_W'(allocate_q - 1'b1))
+  else $error("runt chunk is not the newest in staging");
 
   // Tap readers
   reserve_idle_reader :

@@ -3,6 +3,8 @@ bind hfg_classifier hfg_classifier_checker u_hfg_classifier_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .rx_class_valid       (rx_class_valid),
+    .admit_class_valid    (admit_class_valid),
+    .admit_class_drop     (admit_class_drop),
     .rx_class_beat        (rx_class_beat),
     .rx_class_sfd         (rx_class_sfd),
     .time_class_now       (time_class_now),
@@ -13,6 +15,7 @@ bind hfg_classifier hfg_classifier_checker u_hfg_classifier_checker (
     .regs_class_flow_entry(regs_class_flow_entry),
     .class_mode_desc_valid(class_mode_desc_valid),
     .class_mode_desc      (class_mode_desc),
+    .class_buffer_runt    (class_buffer_runt),
     .class_stats_event    (class_stats_event)
 );
 

@@ -6,6 +6,8 @@ module hfg_classifier_checker
     input logic                              clk,
     input logic                              rst_n,
     input logic              [NUM_PORTS-1:0] rx_class_valid,
+    input logic              [NUM_PORTS-1:0] admit_class_valid,
+    input logic              [NUM_PORTS-1:0] admit_class_drop,
     input beat_t             [NUM_PORTS-1:0] rx_class_beat,
     input ts_t               [NUM_PORTS-1:0] rx_class_sfd,
     input bt_t                               time_class_now,
@@ -16,6 +18,7 @@ module hfg_classifier_checker
     input flow_entry_t                       regs_class_flow_entry,
     input logic                              class_mode_desc_valid,
     input ingress_desc_t                     class_mode_desc,
+    input logic              [NUM_PORTS-1:0] class_buffer_runt,
     input classifier_event_t [NUM_PORTS-1:0] class_stats_event
 );
 
@@ -56,6 +59,10 @@ module hfg_classifier_checker
   } frame_t;
 
   frame_t                      frames           [NUM_PORTS] [FRAME_SLOTS];
+  frame_t                      current_q        [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] admitted_q;
+  logic        [NUM_PORTS-1:0] runt_event_q;
+  logic        [NUM_PORTS-1:0] admit_event_q;
   logic        [         31:0] cycle_q;
   logic        [         31:0] last_commit_q;
   logic        [         31:0] last_byte_time_q;
@@ -147,6 +154,9 @@ module hfg_classifier_checker
       frame_event_q <= '0;
       fcs_event_q <= '0;
       bytes_event_q <= '0;
+      admitted_q <= '0;
+      runt_event_q <= '0;
+      admit_event_q <= '0;
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         started_q[port]   <= '0;
         described_q[port] <= '0;
@@ -158,18 +168,23 @@ module hfg_classifier_checker
         frame_event_q[port] <= 1'b0;
         fcs_event_q[port]   <= 1'b0;
         bytes_event_q[port] <= '0;
+        runt_event_q[port] <= 1'b0;
+        admit_event_q[port] <= 1'b0;
         if (rx_class_valid[port]) begin
           frame_t frame;
           seq_t   seq;
+          logic   admitted;
           seq = frame_seq_q[port];
+          admitted = in_frame_q[port] ? admitted_q[port] : admit_class_valid[port];
           if (!in_frame_q[port]) begin
             frame = '0;
             frame.first_cycle = cycle_q;
             frame.arrival = time_class_now;
             frame.sfd = rx_class_sfd[port];
-            started_q[port] <= started_q[port] + 1;
+            admitted_q[port] <= admit_class_valid[port];
+            admit_event_q[port] <= !admit_class_valid[port];
           end else begin
-            frame = frames[port][seq];
+            frame = current_q[port];
           end
           for (int unsigned lane = 0; lane < BEAT_BYTES; lane++) begin
             if (rx_class_beat[port].keep[lane]) begin
@@ -179,12 +194,15 @@ module hfg_classifier_checker
               frame.length = frame.length + 1;
             end
           end
-          if (!frame.key_ready && (tags_seen(frame) != 2'd3 || rx_class_beat[port].last)) begin
+          if (admitted && !frame.key_ready &&
+              (tags_seen(frame) != 2'd3 || rx_class_beat[port].last)) begin
             frame.key_ready = 1'b1;
             frame.key_cycle = cycle_q + 1;
             frame.key_complete = (tags_seen(frame) != 2'd3);
-            frame.recorded = (started_q[port] - described_q[port] -
-                              (in_frame_q[port] ? 1 : 0)) < HEADER_RECORDS;
+            frame.recorded = (started_q[port] - described_q[port]) < HEADER_RECORDS;
+            if (frame.key_complete) begin
+              started_q[port] <= started_q[port] + 1;
+            end
             frame.tag_count = frame.key_complete ? tags_seen(frame) : 2'd0;
             frame.ptp_event = frame.key_complete && field(frame, 12 + 4 * int'(frame.tag_count)) ==
                 16'h88F7 && int'(frame.length) > 14 + 4 * int'(frame.tag_count) &&
@@ -192,14 +210,20 @@ module hfg_classifier_checker
           end
           if (rx_class_beat[port].last) begin
             frame.ended = 1'b1;
-            frame_seq_q[port] <= seq + 1'b1;
+            if (admitted && frame.key_complete) begin
+              frame_seq_q[port] <= seq + 1'b1;
+            end
+            runt_event_q[port] <= admitted && !frame.key_complete;
             frame_event_q[port] <= 1'b1;
             fcs_event_q[port] <= rx_class_beat[port].fcs_error;
             bytes_event_q[port] <= (frame.length > 16'((1 << FRAME_LEN_W) - 1)) ? '1 :
                 frame_len_t'(frame.length);
           end
-          in_frame_q[port]  <= !rx_class_beat[port].last;
-          frames[port][seq] <= frame;
+          in_frame_q[port] <= !rx_class_beat[port].last;
+          current_q[port]  <= frame;
+          if (admitted && frame.key_complete) begin
+            frames[port][seq] <= frame;
+          end
         end
       end
       if (class_mode_desc_valid && int'(class_mode_desc.ingress) < NUM_PORTS) begin
@@ -365,6 +389,30 @@ module hfg_classifier_checker
                      class_stats_event[port].fcs_error == fcs_event_q[port] &&
                      (!frame_event_q[port] || class_stats_event[port].rx_bytes == bytes_event_q[port]))
     else $error("port %0d frame event differs", port);
+
+    a_runt_event :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                     class_stats_event[port].runt_drop == runt_event_q[port] &&
+                     class_buffer_runt[port] == runt_event_q[port])
+    else $error("port %0d runt event differs", port);
+
+    a_admit_event :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                     class_stats_event[port].admit_drop == admit_event_q[port] &&
+                     admit_class_drop[port] == admit_event_q[port])
+    else $error("port %0d admission drop event differs", port);
+
+    // Admission takes or leaves whole frames
+    a_admit_whole :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                     in_frame_q[port] |-> admit_class_valid[port] ==
+                     (rx_class_valid[port] && admitted_q[port]))
+    else $error("port %0d admission changed inside a frame", port);
+
+    a_admit_accepted :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                     admit_class_valid[port] |-> rx_class_valid[port])
+    else $error("port %0d admitted a beat that RX did not accept", port);
 
     a_miss_event :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

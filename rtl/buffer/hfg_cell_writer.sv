@@ -3,7 +3,7 @@ module hfg_cell_writer
   import hfg_pkg::*;
 #(
     parameter  int unsigned PORT        = 0,
-    parameter  int unsigned FRAME_SLOTS = 16,
+    parameter  int unsigned FRAME_SLOTS = 8,
     parameter  int unsigned CELLS_W     = 7,
     localparam int unsigned SLOT_W      = $clog2(FRAME_SLOTS)
 ) (
@@ -25,6 +25,7 @@ module hfg_cell_writer
     input  logic                         staging_writer_frame_valid,
     input  logic                         staging_writer_frame_cut_through,
     input  logic                         staging_writer_frame_overflow,
+    input  logic                         staging_writer_frame_ended,
     output seq_t                         writer_staging_emit_seq,
     output logic                         writer_staging_emit,
     input  logic                         staging_writer_emit_valid,
@@ -112,7 +113,9 @@ module hfg_cell_writer
 
   assign here = staging_writer_chunk_valid && staging_writer_chunk_seq == frame_seq_q;
   assign stop = staging_writer_frame_cut_through || staging_writer_frame_overflow || stopped_q;
-  assign overflow_end = staging_writer_frame_valid && staging_writer_frame_overflow && !here;
+  // Close an overflowed frame only at its end, as a runt that overflowed leaves no frame behind
+  assign overflow_end = staging_writer_frame_valid && staging_writer_frame_overflow &&
+      staging_writer_frame_ended && !here;
   assign skip = here && staging_writer_chunk_ready && stop;
   assign first_chunk = index_q == '0;
   assign new_cell = index_q[BANK_W-1:0] == '0;

@@ -2,7 +2,7 @@
 module hfg_staging
   import hfg_pkg::*;
 #(
-    parameter  int unsigned FRAME_SLOTS = 16,
+    parameter  int unsigned FRAME_SLOTS = 8,
     localparam int unsigned SLOT_W      = $clog2(FRAME_SLOTS)
 ) (
     input  logic                               clk,
@@ -11,6 +11,7 @@ module hfg_staging
     input  logic                               rx_staging_valid,
     input  beat_t                              rx_staging_beat,
     input  bt_t                                time_staging_now,
+    input  logic                               class_staging_runt,
     // header decisions
     input  logic                               mode_staging_decision_valid,
     input  header_decision_t                   mode_staging_decision,
@@ -28,6 +29,7 @@ module hfg_staging
     output logic                               staging_writer_frame_valid,
     output logic                               staging_writer_frame_cut_through,
     output logic                               staging_writer_frame_overflow,
+    output logic                               staging_writer_frame_ended,
     // frame at the head of the tail record queue
     input  seq_t                               writer_staging_emit_seq,
     input  logic                               writer_staging_emit,
@@ -139,6 +141,8 @@ module hfg_staging
   frame_len_t length_q;
 
   logic start;
+  logic runt;
+  logic runt_rollback;
   logic need_chunk;
   logic drop_beat;
   logic store;
@@ -153,10 +157,14 @@ module hfg_staging
   assign start = rx_valid_q && !in_frame_q;
   assign need_chunk = start || beat_q == 2'd0;
   assign drop_beat = rx_valid_q && (start ? full : (drop_q || (need_chunk && full)));
-  assign store = rx_valid_q && !drop_beat;
-  assign overflow_event = drop_beat && (start || !drop_q);
+  assign store = rx_valid_q && !drop_beat && !runt;
+  assign overflow_event = drop_beat && (start || !drop_q) && !runt;
   assign allocate = store && need_chunk;
-  assign tail_event = rx_valid_q && rx_beat_q.last;
+  assign tail_event = rx_valid_q && rx_beat_q.last && !runt;
+
+  // Forget a runt as the classifier does, with its beats still inside its first chunk
+  assign runt = rx_valid_q && class_staging_runt;
+  assign runt_rollback = runt && !start && !drop_q;
   assign target = need_chunk ? allocate_q[STAGING_W-1:0] : chunk_q;
   assign rx_slot = rx_seq_q[SLOT_W-1:0];
 
@@ -179,7 +187,7 @@ module hfg_staging
         drop_q <= !rx_beat_q.last && drop_beat;
         length_q <= length_next;
         if (rx_beat_q.last) begin
-          rx_seq_q <= rx_seq_q + 1'b1;
+          rx_seq_q <= runt ? rx_seq_q : rx_seq_q + 1'b1;
           beat_q   <= '0;
         end else if (store) begin
           beat_q <= beat_q + 1'b1;
@@ -188,6 +196,8 @@ module hfg_staging
       if (allocate) begin
         chunk_q <= allocate_q[STAGING_W-1:0];
         allocate_q <= allocate_q + 1'b1;
+      end else if (runt_rollback) begin
+        allocate_q <= allocate_q - 1'b1;
       end
     end
   end
@@ -287,6 +297,9 @@ module hfg_staging
         meta_d[chunk].keep = rx_beat_q.keep;
         meta_d[chunk].fcs_error = rx_beat_q.fcs_error;
       end
+      if (runt_rollback && 32'(chunk_q) == chunk) begin
+        meta_d[chunk].valid = 1'b0;
+      end
       if (writer_staging_chunk_done && 32'(writer_staging_chunk) == chunk) begin
         meta_d[chunk].written = 1'b1;
       end
@@ -322,7 +335,7 @@ module hfg_staging
       if (writer_staging_emit && 32'(writer_staging_emit_seq[SLOT_W-1:0]) == slot) begin
         frame_d[slot].valid = 1'b0;
       end
-      if (start && 32'(rx_slot) == slot) begin
+      if (start && !runt && 32'(rx_slot) == slot) begin
         frame_d[slot] = '0;
         frame_d[slot].valid = 1'b1;
         frame_d[slot].seq = rx_seq_q;
@@ -331,6 +344,9 @@ module hfg_staging
       end
       if (overflow_event && 32'(rx_slot) == slot) begin
         frame_d[slot].overflow = 1'b1;
+      end
+      if (runt && !start && 32'(rx_slot) == slot) begin
+        frame_d[slot].valid = 1'b0;
       end
       if (tail_event && 32'(rx_slot) == slot) begin
         frame_d[slot].ended = 1'b1;
@@ -397,6 +413,7 @@ module hfg_staging
   assign staging_writer_frame_cut_through = frame_q[writer_slot].decided &&
       frame_q[writer_slot].cut_through;
   assign staging_writer_frame_overflow = frame_q[writer_slot].overflow;
+  assign staging_writer_frame_ended = frame_q[writer_slot].ended;
 
   // Frame at the head of the record queue
   slot_t emit_slot;

@@ -6,6 +6,8 @@ module hfg_classifier
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic              [NUM_PORTS-1:0] rx_class_valid,
+    input  logic              [NUM_PORTS-1:0] admit_class_valid,
+    input  logic              [NUM_PORTS-1:0] admit_class_drop,
     input  beat_t             [NUM_PORTS-1:0] rx_class_beat,
     input  ts_t               [NUM_PORTS-1:0] rx_class_sfd,
     input  bt_t                               time_class_now,
@@ -16,6 +18,7 @@ module hfg_classifier
     input  flow_entry_t                       regs_class_flow_entry,
     output logic                              class_mode_desc_valid,
     output ingress_desc_t                     class_mode_desc,
+    output logic              [NUM_PORTS-1:0] class_buffer_runt,
     output classifier_event_t [NUM_PORTS-1:0] class_stats_event
 );
 
@@ -97,6 +100,7 @@ module hfg_classifier
         .clk                          (clk),
         .rst_n                        (rst_n),
         .rx_parser_valid              (rx_class_valid[port]),
+        .admit_parser_valid           (admit_class_valid[port]),
         .rx_parser_beat               (rx_class_beat[port]),
         .rx_parser_sfd                (rx_class_sfd[port]),
         .time_parser_now              (time_class_now),
@@ -105,6 +109,7 @@ module hfg_classifier
         .parser_queue_info            (parser_queue_info[port]),
         .parser_queue_correction_write(parser_queue_correction_write[port]),
         .parser_queue_correction_data (parser_queue_correction_data[port]),
+        .parser_runt                  (class_buffer_runt[port]),
         .parser_stats_frame           (parser_stats_frame[port]),
         .parser_stats_bytes           (parser_stats_bytes[port]),
         .parser_stats_fcs_error       (parser_stats_fcs_error[port])
@@ -280,8 +285,8 @@ module hfg_classifier
       class_stats_event[port].fcs_error = parser_stats_fcs_error[port];
       class_stats_event[port].lookup_miss = miss_q[port];
       class_stats_event[port].flow_drop = drop_q[port];
-      class_stats_event[port].runt_drop = 1'b0;
-      class_stats_event[port].admit_drop = 1'b0;
+      class_stats_event[port].runt_drop = class_buffer_runt[port];
+      class_stats_event[port].admit_drop = admit_class_drop[port];
     end
   end
 

@@ -3,10 +3,13 @@ package hfg_classifier_pkg;
 
   import hfg_pkg::*;
 
+  // Frames of one ingress port admitted between first beat and tail outcome
+  localparam int unsigned ADMIT_FRAMES = 8;
+
   // Header records held per port
   localparam int unsigned HEADER_DEPTH = 4;
   localparam int unsigned HEADER_W = $clog2(HEADER_DEPTH);
-  localparam int unsigned OVERFLOW_W = SEQ_W + 1;
+  localparam int unsigned OVERFLOW_W = $clog2(ADMIT_FRAMES + 1);
 
   // Descriptor timing in cycles after the first beat
   localparam int unsigned KEY_READY_CYCLE = 4;
@@ -34,7 +37,6 @@ package hfg_classifier_pkg;
 
   // Lookup part of a header record
   typedef struct packed {
-    logic                   key_valid;
     logic [MAC_W-1:0]       da;
     logic [VID_W-1:0]       vid;
     logic [ETHERTYPE_W-1:0] ethertype;

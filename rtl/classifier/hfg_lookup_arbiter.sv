@@ -82,7 +82,7 @@ module hfg_lookup_arbiter
     end
   end
 
-  assign arbiter_table_valid = request_s0_q && record_s0_q && key_s0_q.key_valid;
+  assign arbiter_table_valid = request_s0_q && record_s0_q;
 
   always_comb begin
     arbiter_table_key.ingress = slot_q;

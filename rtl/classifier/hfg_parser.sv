@@ -6,6 +6,7 @@ module hfg_parser
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     rx_parser_valid,
+    input  logic                                     admit_parser_valid,
     input  beat_t                                    rx_parser_beat,
     input  ts_t                                      rx_parser_sfd,
     input  bt_t                                      time_parser_now,
@@ -14,6 +15,7 @@ module hfg_parser
     output header_info_t                             parser_queue_info,
     output logic              [CORRECTION_BYTES-1:0] parser_queue_correction_write,
     output correction_bytes_t                        parser_queue_correction_data,
+    output logic                                     parser_runt,
     output logic                                     parser_stats_frame,
     output frame_len_t                               parser_stats_bytes,
     output logic                                     parser_stats_fcs_error
@@ -71,6 +73,7 @@ module hfg_parser
   logic                                message_present;
   logic        [             1:0]      tag_count_now;
   logic                                ptp_now;
+  logic                                runt;
 
   // Correction capture
   position_t                           correction_first;
@@ -102,8 +105,11 @@ module hfg_parser
   // Find the beat that completes the key
   assign untagged_key = (beat_index == beat_index_t'(1)) && keep[5] && !outer_tag;
   assign tagged_key = (beat_index == beat_index_t'(2)) && tagged_q && (inner_tag ? keep[5] : keep[1]);
-  assign key_now = rx_parser_valid && !key_done_q && (untagged_key || tagged_key);
-  assign parser_queue_push = rx_parser_valid && !key_done_q && (key_now || last);
+  assign key_now = admit_parser_valid && !key_done_q && (untagged_key || tagged_key);
+  assign parser_queue_push = key_now;
+
+  // Drop a frame that ends before its key is complete, before it takes a sequence number
+  assign runt = admit_parser_valid && last && !key_done_q && !key_now;
 
   // Assemble the key fields
   always_comb begin
@@ -146,10 +152,9 @@ module hfg_parser
       (message_type <= PTP_EVENT_LAST);
 
   always_comb begin
-    parser_queue_key.key_valid = key_now;
     parser_queue_key.da = da_now;
     parser_queue_key.vid = vid_now;
-    parser_queue_key.ethertype = key_now ? ethertype_now : '0;
+    parser_queue_key.ethertype = ethertype_now;
     parser_queue_info.seq = seq_q;
     parser_queue_info.arrival = first ? time_parser_now : arrival_q;
     parser_queue_info.sfd = first ? rx_parser_sfd : sfd_q;
@@ -165,7 +170,7 @@ module hfg_parser
     parser_queue_correction_data  = '0;
     for (int unsigned lane = 0; lane < BEAT_BYTES; lane++) begin
       for (int unsigned index = 0; index < CORRECTION_BYTES; index++) begin
-        if (rx_parser_valid && key_done_q && ptp_q && keep[lane] &&
+        if (admit_parser_valid && key_done_q && ptp_q && keep[lane] &&
             ({beat_index, 3'(lane)} == correction_first + position_t'(index))) begin
           parser_queue_correction_write[index] = 1'b1;
           parser_queue_correction_data[index]  = beat_byte[lane];
@@ -196,7 +201,7 @@ module hfg_parser
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_q <= '0;
-    end else if (rx_parser_valid && last) begin
+    end else if (admit_parser_valid && last && !runt) begin
       seq_q <= seq_q + 1'b1;
     end
   end
@@ -205,7 +210,7 @@ module hfg_parser
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tagged_q <= 1'b0;
-    end else if (rx_parser_valid && beat_index == beat_index_t'(1)) begin
+    end else if (admit_parser_valid && beat_index == beat_index_t'(1)) begin
       tagged_q <= outer_tag;
     end
   end
@@ -235,13 +240,15 @@ module hfg_parser
     end
   end
 
-  // Report the frame at its last beat
+  // Report the frame at its last beat, admitted or not
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      parser_runt <= 1'b0;
       parser_stats_frame <= 1'b0;
       parser_stats_bytes <= '0;
       parser_stats_fcs_error <= 1'b0;
     end else begin
+      parser_runt <= runt;
       parser_stats_frame <= rx_parser_valid && last;
       parser_stats_bytes <= (rx_parser_valid && last) ? length_now : '0;
       parser_stats_fcs_error <= rx_parser_valid && last && rx_parser_beat.fcs_error;

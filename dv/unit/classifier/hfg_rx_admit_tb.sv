@@ -1,0 +1,206 @@
+// RX admission unit test
+module hfg_rx_admit_tb;
+  import hfg_pkg::*;
+
+  localparam int unsigned FRAME_LIMIT = 8;
+  localparam int unsigned CYCLES = 40000;
+  localparam int unsigned RESET_CYCLE = 20000;
+
+  logic                 clk;
+  logic                 rst_n;
+  logic [NUM_PORTS-1:0] rx_admit_valid;
+  logic [NUM_PORTS-1:0] rx_admit_last;
+  logic [NUM_PORTS-1:0] class_admit_runt;
+  logic [NUM_PORTS-1:0] mode_admit_context_free;
+  logic [NUM_PORTS-1:0] admit_core_valid;
+  logic [NUM_PORTS-1:0] admit_class_drop;
+
+  hfg_rx_admit #(
+      .FRAME_LIMIT(FRAME_LIMIT)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rx_admit_valid         (rx_admit_valid),
+      .rx_admit_last          (rx_admit_last),
+      .class_admit_runt       (class_admit_runt),
+      .mode_admit_context_free(mode_admit_context_free),
+      .admit_core_valid       (admit_core_valid),
+      .admit_class_drop       (admit_class_drop)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1ns clk = ~clk;
+  end
+
+  // Model of one port: the RX frame in progress and the frames still in flight
+  int  errors;
+  int  cycle;
+  int  flight        [NUM_PORTS];
+  int  beats_left    [NUM_PORTS];
+  int  idle_left     [NUM_PORTS];
+  bit  in_frame      [NUM_PORTS];
+  bit  admitted      [NUM_PORTS];
+  bit  runt          [NUM_PORTS];
+  bit  runt_next     [NUM_PORTS];
+  bit  refused_last  [NUM_PORTS];
+  int  free_at       [NUM_PORTS][$];
+  int  admits;
+  int  refusals;
+  int  runts;
+  int  heavy;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, message);
+    if (errors > 20) $fatal(1, "stopped after %0d errors", errors);
+  endfunction
+
+  // Forget every frame, as a reset does
+  function automatic void clear_model();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      flight[port] = 0;
+      beats_left[port] = 0;
+      idle_left[port] = 0;
+      in_frame[port] = 0;
+      runt_next[port] = 0;
+      refused_last[port] = 0;
+      free_at[port].delete();
+    end
+  endfunction
+
+  // Drive one cycle of every port and check the admission
+  task automatic step();
+    int last_free;
+    int free_cycle;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      bit valid;
+      bit last;
+      bit first;
+      bit free;
+
+      // Pick the beat of this cycle
+      valid = 1'b0;
+      last = 1'b0;
+      if (!in_frame[port] && idle_left[port] > 0) begin
+        idle_left[port]--;
+      end else if (!in_frame[port]) begin
+        beats_left[port] = heavy ? $urandom_range(1, 4) : $urandom_range(1, 12);
+        runt[port] = beats_left[port] <= 3 && $urandom_range(0, 1);
+        valid = 1'b1;
+      end else begin
+        valid = $urandom_range(0, 9) != 0;
+      end
+      if (valid) begin
+        beats_left[port]--;
+        last = beats_left[port] == 0;
+        if (last) idle_left[port] = heavy ? 0 : $urandom_range(0, 6);
+      end
+      first = valid && !in_frame[port];
+
+      // Return credits the way the classifier and the mode selector do
+      free = free_at[port].size() > 0 && free_at[port][0] <= cycle;
+      if (free) void'(free_at[port].pop_front());
+      rx_admit_valid[port] = valid;
+      rx_admit_last[port] = last;
+      class_admit_runt[port] = runt_next[port];
+      mode_admit_context_free[port] = free;
+      #100ps;
+
+      // Check against the model
+      if (first && admit_core_valid[port] != (flight[port] < int'(FRAME_LIMIT))) begin
+        fail($sformatf("port %0d admitted %0b with %0d frames in flight", port,
+                       admit_core_valid[port], flight[port]));
+      end
+      if (valid && !first && admit_core_valid[port] != admitted[port]) begin
+        fail($sformatf("port %0d admission changed inside a frame", port));
+      end
+      if (!valid && admit_core_valid[port]) begin
+        fail($sformatf("port %0d admitted a cycle without a beat", port));
+      end
+      if (admit_class_drop[port] != refused_last[port]) begin
+        fail($sformatf("port %0d drop pulse %0b, expected %0b", port, admit_class_drop[port],
+                       refused_last[port]));
+      end
+
+      // Advance the model
+      flight[port] -= int'(runt_next[port]) + int'(free);
+      runt_next[port] = 0;
+      refused_last[port] = first && !admit_core_valid[port];
+      if (first) begin
+        admitted[port] = admit_core_valid[port];
+        if (admitted[port]) begin
+          flight[port]++;
+          admits++;
+        end else begin
+          refusals++;
+        end
+      end
+      if (valid) in_frame[port] = !last;
+      if (valid && last && admitted[port]) begin
+        if (runt[port]) begin
+          runt_next[port] = 1'b1;
+          runts++;
+        end else begin
+          // Contexts free in frame order, at most one per cycle
+          last_free = free_at[port].size() > 0 ? free_at[port][$] : cycle;
+          free_cycle = cycle + $urandom_range(4, heavy ? 80 : 30);
+          free_at[port].push_back(free_cycle > last_free ? free_cycle : last_free + 1);
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    admits = 0;
+    refusals = 0;
+    runts = 0;
+    heavy = 0;
+    cycle = 0;
+    rx_admit_valid = '0;
+    rx_admit_last = '0;
+    class_admit_runt = '0;
+    mode_admit_context_free = '0;
+    clear_model();
+    rst_n = 1'b1;
+    #100ps;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("RX admission test: %0d ports, limit %0d frames", NUM_PORTS, FRAME_LIMIT);
+
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      heavy = (cycle / 2500) % 2;
+      if (cycle == RESET_CYCLE) begin
+        $display("[%0d] reset in mid-traffic after %0d admitted, %0d refused", cycle, admits,
+                 refusals);
+        rx_admit_valid = '0;
+        class_admit_runt = '0;
+        mode_admit_context_free = '0;
+        rst_n = 1'b0;
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+        clear_model();
+      end
+      step();
+      if (cycle % 10000 == 9999) begin
+        $display("[%0d] %0d admitted, %0d refused, %0d runts", cycle, admits, refusals, runts);
+      end
+    end
+
+    if (refusals == 0 || admits == 0 || runts == 0) begin
+      fail($sformatf("no coverage: %0d admitted, %0d refused, %0d runts", admits, refusals,
+                     runts));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
