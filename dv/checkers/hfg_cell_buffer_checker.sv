@@ -11,6 +11,9 @@ module hfg_cell_buffer_checker
     input logic             [NUM_PORTS-1:0] writer_bank_valid,
     input bank_t            [NUM_PORTS-1:0] writer_bank_bank,
     input logic             [NUM_PORTS-1:0] reader_bank_valid,
+    input bank_t            [NUM_PORTS-1:0] reader_bank_bank,
+    input logic             [NUM_PORTS-1:0] bank_reader_grant,
+    input logic             [NUM_PORTS-1:0] bank_reader_valid,
     // cell ownership
     input logic             [NUM_PORTS-1:0] free_writer_grant,
     input cell_t                            free_writer_cell,
@@ -59,10 +62,28 @@ module hfg_cell_buffer_checker
         writer_bank_bank[port] == rotation_bank[port])
     else $error("writer %0d wrote bank %0d outside its turn", port, writer_bank_bank[port]);
 
-    reader_bank_owned :
+    owner_read_granted :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        reader_bank_valid[port] && rotation_phase |-> rotation_owned[port])
-    else $error("reader %0d asked for a bank in a step where it owns none", port);
+        rotation_phase && reader_bank_valid[port] && rotation_owned[port] &&
+        reader_bank_bank[port] == rotation_bank[port] |=> bank_reader_grant[port])
+    else $error("reader %0d lost its own bank %0d", port, rotation_bank[port]);
+
+    grant_of_request :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        bank_reader_grant[port] |-> !rotation_phase && reader_bank_valid[port])
+    else $error("reader %0d granted a read it did not ask for", port);
+
+    read_data_to_winner :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        bank_reader_grant[port] |-> ##2 bank_reader_valid[port])
+    else $error("read data of reader %0d did not come back one step after its grant", port);
+
+    read_data_of_grant :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        bank_reader_valid[port] |-> $past(
+        bank_reader_grant[port], 2
+    ))
+    else $error("read data to reader %0d with no grant", port);
 
     for (genvar other = port + 1; other < NUM_PORTS; other++) begin : g_other
       no_shared_write_bank :
@@ -73,9 +94,9 @@ module hfg_cell_buffer_checker
 
       no_shared_read_bank :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          rotation_phase && reader_bank_valid[port] && reader_bank_valid[other] |->
-          rotation_bank[port] != rotation_bank[other])
-      else $error("readers %0d and %0d both read bank %0d", port, other, rotation_bank[port]);
+          bank_reader_grant[port] && bank_reader_grant[other] |->
+          reader_bank_bank[port] != reader_bank_bank[other])
+      else $error("readers %0d and %0d both read bank %0d", port, other, reader_bank_bank[port]);
     end
 
     // Handshakes held until taken
@@ -121,6 +142,35 @@ module hfg_cell_buffer_checker
         mode_buffer_decision_valid[port] && mode_buffer_decision[port].cut_through |->
         buffer_mode_tap_free[port])
     else $error("cut-through decision on ingress %0d with no free tap reader", port);
+  end
+
+  // Leave no asked-for bank idle
+  function automatic logic bank_asked(input logic [NUM_PORTS-1:0] valid,
+                                      input bank_t [NUM_PORTS-1:0] bank_of, input int bank);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (valid[port] && bank_of[port] == bank_t'(bank)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic bank_granted(input logic [NUM_PORTS-1:0] valid,
+                                        input bank_t [NUM_PORTS-1:0] bank_of,
+                                        input logic [NUM_PORTS-1:0] grant, input int bank);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (valid[port] && grant[port] && bank_of[port] == bank_t'(bank)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    read_slot_used :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        rotation_phase && bank_asked(
+        reader_bank_valid, reader_bank_bank, bank
+    ) |=> bank_granted(
+        reader_bank_valid, reader_bank_bank, bank_reader_grant, bank
+    ))
+    else $error("bank %0d left idle while a reader asked for it", bank);
   end
 
   // Free count in range

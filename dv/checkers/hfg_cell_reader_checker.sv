@@ -13,12 +13,13 @@ module hfg_cell_reader_checker
     input logic                                    reader_launch_chunk_valid,
     input read_chunk_t                             reader_launch_chunk,
     input logic                                    launch_reader_chunk_ready,
-    input step_t                                   rotation_reader_step,
     input logic                                    rotation_reader_phase,
-    input bank_t                                   rotation_reader_bank,
-    input logic                                    rotation_reader_owned,
+    input bank_t                                   rotation_reader_next_bank,
+    input logic                                    rotation_reader_next_owned,
     input logic                                    reader_bank_valid,
+    input bank_t                                   reader_bank_bank,
     input cell_t                                   reader_bank_cell,
+    input logic                                    bank_reader_grant,
     input logic                                    bank_reader_valid,
     input logic                                    reader_link_valid,
     input cell_t                                   reader_link_cell,
@@ -35,17 +36,16 @@ module hfg_cell_reader_checker
     input logic        [$clog2(REORDER_SLOTS)-1:0] fill_slot,
     input logic                                    fill_last,
     input logic                                    fill_release,
-    input logic                                    issue,
-    input logic        [$clog2(REORDER_SLOTS)-1:0] issue_slot,
+    input logic                                    grant,
+    input logic        [  $clog2(REORDER_SLOTS):0] request_slot,
     input logic        [$clog2(REORDER_SLOTS)-1:0] return_slot,
+    input logic                                    deliver,
     input logic        [$clog2(REORDER_SLOTS)-1:0] deliver_slot,
     input logic        [  $clog2(REORDER_SLOTS):0] slots_reserved,
     input logic        [        REORDER_SLOTS-1:0] slot_full,
     input logic        [                      1:0] walk_state,
     input logic                                    walk_push,
-    input logic                                    record_in_ready,
-    input logic                                    inflight_in_ready,
-    input logic                                    inflight_out_valid
+    input logic                                    record_in_ready
 );
 
   // Check only after the first reset, because the design starts from unknown values
@@ -56,10 +56,11 @@ module hfg_cell_reader_checker
 
   localparam int unsigned SLOT_W = $clog2(REORDER_SLOTS);
   localparam int unsigned FRAME_DEPTH = 64;
-  // The oldest reserved chunk is first in its bank queue, so it is read in the next step that owns
-  // its bank and returns READ_LATENCY cycles after the request.
-  localparam int unsigned READ_LATENCY = 3;
-  localparam int unsigned HEAD_WAIT_LIMIT = 2 * ROTATION_POSITIONS + READ_LATENCY + 2;
+  // The oldest reserved chunk is first in its bank queue, so the reader asks for it at the latest
+  // in the next step that owns its bank, and the owner always wins. The choice is made a cycle
+  // before the step and the data is in its slot READ_LATENCY cycles after the step starts.
+  localparam int unsigned READ_LATENCY = 5;
+  localparam int unsigned HEAD_WAIT_LIMIT = 2 * ROTATION_POSITIONS + READ_LATENCY + 1;
   localparam int unsigned MAX_FRAME_CELLS = (MAX_FRAME_CHUNKS + CHUNKS_PER_CELL - 1) / CHUNKS_PER_CELL;
 
   // Frames in flight, indexed by frame number modulo FRAME_DEPTH
@@ -91,8 +92,7 @@ module hfg_cell_reader_checker
   int    links_outstanding;
   int    chunks_held;
   int    head_wait;
-  cell_t expect_bank_cell_q;
-  bank_t expect_bank_q;
+  bit    slot_read             [REORDER_SLOTS];
 
   // Expected values for the next event of each kind
   bank_t expect_insert_bank;
@@ -135,7 +135,7 @@ module hfg_cell_reader_checker
     expect_release_cell = frame_cell[release_frame%FRAME_DEPTH][release_index];
     expect_release_read = frame_returned[release_frame%FRAME_DEPTH][release_index] ==
         chunks_in_cell(frame_chunks[release_frame%FRAME_DEPTH], release_index);
-    reserved_offset = int'(slot_distance(issue_slot, deliver_slot));
+    reserved_offset = int'(slot_distance(request_slot[SLOT_W-1:0], deliver_slot));
   end
 
   function automatic logic [SLOT_W-1:0] slot_distance(logic [SLOT_W-1:0] slot,
@@ -162,8 +162,7 @@ module hfg_cell_reader_checker
       links_outstanding = 0;
       chunks_held = 0;
       head_wait = 0;
-      expect_bank_cell_q = '0;
-      expect_bank_q = '0;
+      for (int index = 0; index < REORDER_SLOTS; index++) slot_read[index] = 0;
     end else begin
       // Accept a frame
       if (launch_reader_valid && reader_launch_ready) begin
@@ -220,14 +219,12 @@ module hfg_cell_reader_checker
       end
 
       // Follow bank reads
-      if (issue) begin
-        expect_bank_cell_q = slot_cell[issue_slot];
-        expect_bank_q = slot_bank[issue_slot];
-      end
-      if (reader_bank_valid) begin
+      if (grant) begin
+        slot_read[request_slot[SLOT_W-1:0]] = 1;
         reads_outstanding++;
         chunks_held++;
       end
+      if (deliver) slot_read[deliver_slot] = 0;
       if (bank_reader_valid) begin
         reads_outstanding--;
         frame_returned[slot_frame[return_slot]%FRAME_DEPTH][slot_chunk[return_slot]/CHUNKS_PER_CELL]++;
@@ -263,38 +260,54 @@ module hfg_cell_reader_checker
     @(posedge clk) disable iff (!rst_n || !reset_seen) rotation_reader_phase |-> !$past(
         rotation_reader_phase
     ) && $stable(
-        rotation_reader_step
+        rotation_reader_next_bank
     ) && $stable(
-        rotation_reader_bank
-    ) && $stable(
-        rotation_reader_owned
+        rotation_reader_next_owned
     );
   endproperty
   assert property (rotation_step_held)
   else $error("rotation inputs changed inside a step");
 
   // Bank requests
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reader_bank_valid |-> rotation_reader_phase)
-  else $error("bank request outside a read-phase cycle");
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reader_bank_valid |-> rotation_reader_owned)
-  else $error("bank request in a step that owns no bank");
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !rotation_reader_phase |-> $stable(
+      reader_bank_valid
+  ) && $stable(
+      reader_bank_bank
+  ) && $stable(
+      reader_bank_cell
+  ) && $stable(
+      request_slot
+  ))
+  else $error("bank request changed before the answer to it");
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      reader_bank_valid |-> rotation_reader_bank == expect_bank_q)
-  else
-    $error("bank request for a chunk of bank %0d in bank %0d", expect_bank_q, rotation_reader_bank);
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      reader_bank_valid |-> reader_bank_cell == expect_bank_cell_q)
-  else $error("bank request for cell %0d, expected %0d", reader_bank_cell, expect_bank_cell_q);
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      issue |-> rotation_reader_bank == slot_bank[issue_slot])
+      reader_bank_valid |-> reader_bank_bank == slot_bank[request_slot[SLOT_W-1:0]] &&
+      reader_bank_cell == slot_cell[request_slot[SLOT_W-1:0]])
   else
     $error(
-        "window entry of bank %0d issued in bank %0d", slot_bank[issue_slot], rotation_reader_bank
+        "bank request for bank %0d cell %0d, slot %0d holds bank %0d cell %0d",
+        reader_bank_bank,
+        reader_bank_cell,
+        request_slot,
+        slot_bank[request_slot[SLOT_W-1:0]],
+        slot_cell[request_slot[SLOT_W-1:0]]
     );
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      reader_bank_valid |-> !slot_read[request_slot[SLOT_W-1:0]])
+  else $error("bank request for slot %0d, which was read already", request_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      grant |-> bank_reader_grant && !rotation_reader_phase)
+  else $error("read taken without a grant in a write-phase cycle");
+
+  // Slot RAM, one port shared by phase
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bank_reader_valid |-> !rotation_reader_phase)
+  else $error("bank data in a read-phase cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) deliver |-> rotation_reader_phase)
+  else $error("slot read in a write-phase cycle");
 
   // Window insertion in frame order
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_insert |-> expect_insert_known)
@@ -315,8 +328,8 @@ module hfg_cell_reader_checker
 
   // Reads only into reserved and empty slots
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      issue |-> !slot_full[issue_slot] && reserved_offset < int'(slots_reserved))
-  else $error("read issued into slot %0d, which is not reserved or not empty", issue_slot);
+      grant |-> !slot_full[request_slot[SLOT_W-1:0]] && reserved_offset < int'(slots_reserved))
+  else $error("read granted into slot %0d, which is not reserved or not empty", request_slot);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reads_outstanding + $countones(
       slot_full
@@ -416,12 +429,12 @@ module hfg_cell_reader_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_push |-> record_in_ready)
   else $error("cell record pushed into a full queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !rotation_reader_phase && rotation_reader_owned |-> inflight_in_ready)
-  else $error("in-flight queue full in a write-phase cycle, a read is held back");
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bank_reader_valid |-> inflight_out_valid)
-  else $error("bank data with the in-flight queue empty");
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bank_reader_valid |-> $past(
+      grant, 2
+  ) && return_slot == $past(
+      request_slot[SLOT_W-1:0], 2
+  ))
+  else $error("bank data for slot %0d one step after no grant of it", return_slot);
 
   // Quiet in reset
   assert property (@(posedge clk) !rst_n |-> !reader_launch_ready && !reader_launch_chunk_valid &&

@@ -7,6 +7,7 @@ module hfg_cell_buffer
     input  logic             [NUM_PORTS-1:0] rx_buffer_valid,
     input  beat_t            [NUM_PORTS-1:0] rx_buffer_beat,
     input  bt_t                              time_buffer_now,
+    input  logic             [NUM_PORTS-1:0] class_buffer_runt,
     input  logic             [NUM_PORTS-1:0] mode_buffer_decision_valid,
     input  header_decision_t [NUM_PORTS-1:0] mode_buffer_decision,
     output logic             [NUM_PORTS-1:0] buffer_mode_tap_free,
@@ -39,7 +40,8 @@ module hfg_cell_buffer
     output buffer_event_t    [NUM_PORTS-1:0] buffer_stats_event
 );
 
-  localparam int unsigned FRAME_SLOTS = 16;
+  // Admission keeps at most eight frames of a port between first beat and tail record
+  localparam int unsigned FRAME_SLOTS = 8;
   localparam int unsigned CELLS_W = 7;
   localparam int unsigned WALK_SLOTS = 4;
   localparam int unsigned WALK_TAG_W = $clog2(WALK_SLOTS);
@@ -48,9 +50,11 @@ module hfg_cell_buffer
 
   // Rotation and banks
   logic rotation_phase;
-  step_t rotation_step;
+  // The current owners go to the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   bank_t [NUM_PORTS-1:0] rotation_bank;
   logic [NUM_PORTS-1:0] rotation_owned;
+  /* verilator lint_on UNUSEDSIGNAL */
   bank_t [NUM_PORTS-1:0] rotation_next_bank;
   logic [NUM_PORTS-1:0] rotation_next_owned;
   logic [NUM_PORTS-1:0] writer_bank_valid;
@@ -61,7 +65,9 @@ module hfg_cell_buffer
   cell_t [NUM_PORTS-1:0] writer_bank_cell;
   chunk_data_t [NUM_PORTS-1:0] writer_bank_data;
   logic [NUM_PORTS-1:0] reader_bank_valid;
+  bank_t [NUM_PORTS-1:0] reader_bank_bank;
   cell_t [NUM_PORTS-1:0] reader_bank_cell;
+  logic [NUM_PORTS-1:0] bank_reader_grant;
   logic [NUM_PORTS-1:0] bank_reader_valid;
   chunk_data_t [NUM_PORTS-1:0] bank_reader_data;
 
@@ -69,7 +75,6 @@ module hfg_cell_buffer
       .clk                (clk),
       .rst_n              (rst_n),
       .rotation_phase     (rotation_phase),
-      .rotation_step      (rotation_step),
       .rotation_bank      (rotation_bank),
       .rotation_owned     (rotation_owned),
       .rotation_next_bank (rotation_next_bank),
@@ -78,7 +83,9 @@ module hfg_cell_buffer
       .writer_bank_cell   (writer_bank_cell),
       .writer_bank_data   (writer_bank_data),
       .reader_bank_valid  (reader_bank_valid),
+      .reader_bank_bank   (reader_bank_bank),
       .reader_bank_cell   (reader_bank_cell),
+      .bank_reader_grant  (bank_reader_grant),
       .bank_reader_valid  (bank_reader_valid),
       .bank_reader_data   (bank_reader_data)
   );
@@ -236,6 +243,7 @@ module hfg_cell_buffer
     logic staging_writer_frame_valid;
     logic staging_writer_frame_cut_through;
     logic staging_writer_frame_overflow;
+    logic staging_writer_frame_ended;
     seq_t writer_staging_emit_seq;
     logic writer_staging_emit;
     logic staging_writer_emit_valid;
@@ -256,6 +264,7 @@ module hfg_cell_buffer
         .rx_staging_valid                (rx_buffer_valid[port]),
         .rx_staging_beat                 (rx_buffer_beat[port]),
         .time_staging_now                (time_buffer_now),
+        .class_staging_runt              (class_buffer_runt[port]),
         .mode_staging_decision_valid     (mode_buffer_decision_valid[port]),
         .mode_staging_decision           (mode_buffer_decision[port]),
         .staging_mode_tap_free           (buffer_mode_tap_free[port]),
@@ -270,6 +279,7 @@ module hfg_cell_buffer
         .staging_writer_frame_valid      (staging_writer_frame_valid),
         .staging_writer_frame_cut_through(staging_writer_frame_cut_through),
         .staging_writer_frame_overflow   (staging_writer_frame_overflow),
+        .staging_writer_frame_ended      (staging_writer_frame_ended),
         .writer_staging_emit_seq         (writer_staging_emit_seq),
         .writer_staging_emit             (writer_staging_emit),
         .staging_writer_emit_valid       (staging_writer_emit_valid),
@@ -317,6 +327,7 @@ module hfg_cell_buffer
         .staging_writer_frame_valid      (staging_writer_frame_valid),
         .staging_writer_frame_cut_through(staging_writer_frame_cut_through),
         .staging_writer_frame_overflow   (staging_writer_frame_overflow),
+        .staging_writer_frame_ended      (staging_writer_frame_ended),
         .writer_staging_emit_seq         (writer_staging_emit_seq),
         .writer_staging_emit             (writer_staging_emit),
         .staging_writer_emit_valid       (staging_writer_emit_valid),
@@ -388,30 +399,31 @@ module hfg_cell_buffer
   // Cell reader of each egress port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress
     hfg_cell_reader u_reader (
-        .clk                      (clk),
-        .rst_n                    (rst_n),
-        .launch_reader_valid      (launch_buffer_read_valid[port]),
-        .launch_reader_req        (launch_buffer_read[port]),
-        .reader_launch_ready      (buffer_launch_read_ready[port]),
-        .reader_launch_chunk_valid(buffer_launch_chunk_valid[port]),
-        .reader_launch_chunk      (buffer_launch_chunk[port]),
-        .launch_reader_chunk_ready(launch_buffer_chunk_ready[port]),
-        .rotation_reader_step     (rotation_step),
-        .rotation_reader_phase    (rotation_phase),
-        .rotation_reader_bank     (rotation_bank[port]),
-        .rotation_reader_owned    (rotation_owned[port]),
-        .reader_bank_valid        (reader_bank_valid[port]),
-        .reader_bank_cell         (reader_bank_cell[port]),
-        .bank_reader_valid        (bank_reader_valid[port]),
-        .bank_reader_data         (bank_reader_data[port]),
-        .reader_link_valid        (reader_link_valid[port]),
-        .reader_link_cell         (reader_link_cell[port]),
-        .link_reader_ready        (link_reader_ready[port]),
-        .link_reader_valid        (link_reader_valid[port]),
-        .link_reader_next         (link_reader_next[port]),
-        .reader_free_valid        (reader_free_valid[port]),
-        .reader_free_cell         (reader_free_cell[port]),
-        .free_reader_ready        (free_reader_ready[port])
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .launch_reader_valid       (launch_buffer_read_valid[port]),
+        .launch_reader_req         (launch_buffer_read[port]),
+        .reader_launch_ready       (buffer_launch_read_ready[port]),
+        .reader_launch_chunk_valid (buffer_launch_chunk_valid[port]),
+        .reader_launch_chunk       (buffer_launch_chunk[port]),
+        .launch_reader_chunk_ready (launch_buffer_chunk_ready[port]),
+        .rotation_reader_phase     (rotation_phase),
+        .rotation_reader_next_bank (rotation_next_bank[port]),
+        .rotation_reader_next_owned(rotation_next_owned[port]),
+        .reader_bank_valid         (reader_bank_valid[port]),
+        .reader_bank_bank          (reader_bank_bank[port]),
+        .reader_bank_cell          (reader_bank_cell[port]),
+        .bank_reader_grant         (bank_reader_grant[port]),
+        .bank_reader_valid         (bank_reader_valid[port]),
+        .bank_reader_data          (bank_reader_data[port]),
+        .reader_link_valid         (reader_link_valid[port]),
+        .reader_link_cell          (reader_link_cell[port]),
+        .link_reader_ready         (link_reader_ready[port]),
+        .link_reader_valid         (link_reader_valid[port]),
+        .link_reader_next          (link_reader_next[port]),
+        .reader_free_valid         (reader_free_valid[port]),
+        .reader_free_cell          (reader_free_cell[port]),
+        .free_reader_ready         (free_reader_ready[port])
     );
   end
 

@@ -10,15 +10,13 @@ module hfg_cell_reader
     output logic        reader_launch_chunk_valid,
     output read_chunk_t reader_launch_chunk,
     input  logic        launch_reader_chunk_ready,
-    // The step number is not needed because the bank input already carries it.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  step_t       rotation_reader_step,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        rotation_reader_phase,
-    input  bank_t       rotation_reader_bank,
-    input  logic        rotation_reader_owned,
+    input  bank_t       rotation_reader_next_bank,
+    input  logic        rotation_reader_next_owned,
     output logic        reader_bank_valid,
+    output bank_t       reader_bank_bank,
     output cell_t       reader_bank_cell,
+    input  logic        bank_reader_grant,
     input  logic        bank_reader_valid,
     input  chunk_data_t bank_reader_data,
     output logic        reader_link_valid,
@@ -34,10 +32,9 @@ module hfg_cell_reader
   // Sizes
   localparam int unsigned REQUEST_DEPTH = 2;
   localparam int unsigned RECORD_DEPTH = 2;
-  localparam int unsigned INFLIGHT_DEPTH = 4;
   localparam int unsigned RELEASE_DEPTH = 2;
-  localparam int unsigned WINDOW_DEPTH = 2;
-  localparam int unsigned REORDER_SLOTS = 16;
+  localparam int unsigned WINDOW_DEPTH = 4;
+  localparam int unsigned REORDER_SLOTS = 64;
   localparam int unsigned SLOT_W = $clog2(REORDER_SLOTS);
   localparam int unsigned CHUNK_SHIFT = $clog2(CHUNK_BYTES);
   localparam int unsigned CELL_SHIFT = $clog2(CHUNKS_PER_CELL);
@@ -59,11 +56,18 @@ module hfg_cell_reader
     logic        frame_end;
   } cell_record_t;
 
-  // Window entry
+  // Window entry, with the slot pointer's wrap bit kept for the age compare
   typedef struct packed {
-    cell_t number;
-    slot_t slot;
+    cell_t         number;
+    slot_pointer_t slot;
   } window_entry_t;
+
+  // Bank read request
+  typedef struct packed {
+    logic          valid;
+    bank_t         bank;
+    window_entry_t entry;
+  } bank_request_t;
 
   // Reorder slot tag, written when the slot is reserved
   typedef struct packed {
@@ -81,12 +85,13 @@ module hfg_cell_reader
 
   // Per-bank and per-slot arrays
   typedef logic [NUM_BANKS-1:0] bank_flags_t;
+  typedef bank_flags_t [NUM_BANKS-1:0] bank_matrix_t;
   typedef window_mask_t [NUM_BANKS-1:0] window_masks_t;
   typedef window_entry_t [WINDOW_DEPTH-1:0] bank_queue_t;
   typedef bank_queue_t [NUM_BANKS-1:0] window_entries_t;
+  typedef window_entry_t [NUM_BANKS-1:0] bank_entries_t;
   typedef logic [REORDER_SLOTS-1:0] slot_flags_t;
   typedef slot_tag_t [REORDER_SLOTS-1:0] slot_tags_t;
-  typedef chunk_data_t [REORDER_SLOTS-1:0] slot_chunks_t;
 
   // Request queue
   logic accept_q;
@@ -142,30 +147,41 @@ module hfg_cell_reader
   bank_flags_t window_pop;
   window_entries_t window_entry_q;
 
-  // Bank read issue
-  logic issue;
-  window_entry_t issue_entry;
-  slot_t issue_slot;
-  logic bank_valid_q;
-  cell_t bank_cell_q;
-  logic inflight_in_ready;
-  logic inflight_out_valid;
-  slot_t return_slot;
+  // Bank read choice
+  bank_flags_t head_valid;
+  bank_entries_t head_entry;
+  bank_flags_t next_valid;
+  bank_entries_t next_entry;
+  bank_matrix_t head_older;
+  bank_flags_t oldest_kept;
+  bank_flags_t oldest_taken;
+  bank_flags_t request_flags;
+  bank_request_t choice_kept;
+  bank_request_t choice_taken;
+  bank_request_t choice_kept_q;
+  bank_request_t choice_taken_q;
+  bank_request_t request_q;
+  bank_t own_bank_q;
+  logic own_valid_q;
+  logic grant;
+  slot_t return_slot_q;
   logic read_return;
 
   // Reorder slots
   slot_flags_t slot_full_q;
   slot_tags_t slot_tag_q;
-  slot_chunks_t slot_data_q;
+  logic slot_ram_enable;
+  slot_t slot_ram_address;
+  chunk_data_t slot_ram_data;
 
   // Delivery
   slot_t deliver_slot;
   slot_tag_t deliver_tag;
-  logic chunk_out_free;
-  logic chunk_load;
   logic deliver;
   logic release_in_valid;
   logic release_in_ready;
+  logic load_pending_q;
+  logic load_last_q;
   logic chunk_valid_q;
   logic chunk_last_q;
   chunk_data_t chunk_data_q;
@@ -176,8 +192,10 @@ module hfg_cell_reader
     else if (!accept_q) accept_q <= 1'b1;
   end
 
+  // Every handshake output is also gated by the reset itself. A reset held from power-up reaches
+  // the flops only at the first clock edge, and the outputs must be quiet before it.
   assign request_push_valid  = launch_reader_valid && accept_q;
-  assign reader_launch_ready = request_push_ready && accept_q;
+  assign reader_launch_ready = request_push_ready && accept_q && rst_n;
 
   // Queue read requests
   // The queues' count and flags repeat their handshakes, so they are left open.
@@ -271,7 +289,7 @@ module hfg_cell_reader
   // Request the next link
   // A cell is queued for reading only once its own link read has been accepted, so the cell
   // cannot be released and reused while its link entry is still to be read.
-  assign reader_link_valid = walk_state_q == WALK_LINK_REQUEST;
+  assign reader_link_valid = walk_state_q == WALK_LINK_REQUEST && rst_n;
   assign reader_link_cell = walk_cell_q;
 
   // Queue cell records
@@ -336,19 +354,14 @@ module hfg_cell_reader
     end
   end
 
-  // Pick the chunk in the owned bank
-  // The decision is taken in the write-phase cycle of a step and registered, so the request is
-  // presented in the read-phase cycle of the same step.
-  assign issue_entry = window_entry_q[rotation_reader_bank][0];
-  assign issue_slot = issue_entry.slot;
-  assign issue = !rotation_reader_phase && rotation_reader_owned &&
-      window_valid_q[rotation_reader_bank][0] && inflight_in_ready;
-
   // Update the bank queues
+  // A granted request is always the head of its bank queue, because only grants pop a queue.
+  assign grant = bank_reader_grant && request_q.valid;
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       window_push[bank] = fill_insert && fill_bank == bank_t'(bank);
-      window_pop[bank] = issue && rotation_reader_bank == bank_t'(bank);
+      window_pop[bank] = grant && request_q.bank == bank_t'(bank);
       window_kept[bank] = window_pop[bank] ? window_valid_q[bank] >> 1 : window_valid_q[bank];
       window_place[bank] = ~window_kept[bank] & ((window_kept[bank] << 1) | window_mask_t'(1));
       window_valid_d[bank] = window_kept[bank] | (window_push[bank] ? window_place[bank] : '0);
@@ -357,10 +370,10 @@ module hfg_cell_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) window_valid_q <= '0;
-    else if (fill_insert || issue) window_valid_q <= window_valid_d;
+    else if (fill_insert || grant) window_valid_q <= window_valid_d;
   end
 
-  assign fill_entry = '{number: fill_record_q.number, slot: fill_slot};
+  assign fill_entry = '{number: fill_record_q.number, slot: insert_pointer_q};
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_window_bank
     for (genvar depth = 0; depth < WINDOW_DEPTH; depth++) begin : g_window_entry
@@ -379,47 +392,116 @@ module hfg_cell_reader
     end
   end
 
-  // Present the bank request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_valid_q <= 1'b0;
-      bank_cell_q  <= '0;
-    end else begin
-      if (issue || bank_valid_q) bank_valid_q <= issue;
-      if (issue) bank_cell_q <= issue_entry.number;
+  // Order the bank heads by age
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      head_valid[bank] = window_valid_q[bank][0];
+      head_entry[bank] = window_entry_q[bank][0];
+      next_valid[bank] = window_valid_q[bank][1];
+      next_entry[bank] = window_entry_q[bank][1];
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        slot_pointer_t distance;
+        distance = head_entry[bank].slot - head_entry[other].slot;
+        head_older[bank][other] = distance[SLOT_W];
+      end
     end
   end
 
-  assign reader_bank_valid = bank_valid_q;
-  assign reader_bank_cell  = bank_cell_q;
+  // Find the oldest head, with and without the bank of the pending request
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      request_flags[bank] = request_q.valid && request_q.bank == bank_t'(bank);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      oldest_kept[bank]  = head_valid[bank];
+      oldest_taken[bank] = head_valid[bank] && !request_flags[bank];
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (other != bank) begin
+          oldest_kept[bank] = oldest_kept[bank] && (!head_valid[other] || head_older[bank][other]);
+          oldest_taken[bank] = oldest_taken[bank] &&
+              (!head_valid[other] || request_flags[other] || head_older[bank][other]);
+        end
+      end
+    end
+  end
 
-  // Track reads in flight
-  /* verilator lint_off PINCONNECTEMPTY */
-  hfg_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(INFLIGHT_DEPTH)
-  ) inflight_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(issue),
-      .push_data (issue_slot),
-      .push_ready(inflight_in_ready),
-      .pop_valid (inflight_out_valid),
-      .pop_data  (return_slot),
-      .pop_ready (bank_reader_valid),
-      .count     (),
-      .full      (),
-      .empty     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // Hold the bank owned in the next step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_bank_q  <= '0;
+      own_valid_q <= 1'b0;
+    end else if (!rotation_reader_phase) begin
+      own_bank_q  <= rotation_reader_next_bank;
+      own_valid_q <= rotation_reader_next_owned;
+    end
+  end
 
-  assign read_return = bank_reader_valid && inflight_out_valid;
+  // Prepare the next request for either answer to the pending one
+  // The owned bank comes first because the owner always wins it. Otherwise the reader asks for the
+  // oldest head. When the pending request wins, its bank is asked again only if nothing else waits.
+  always_comb begin
+    bank_t own;
+    own = own_bank_q;
+
+    choice_kept = '0;
+    if (own_valid_q && head_valid[own]) begin
+      choice_kept = '{valid: 1'b1, bank: own, entry: head_entry[own]};
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (oldest_kept[bank])
+          choice_kept = '{valid: 1'b1, bank: bank_t'(bank), entry: head_entry[bank]};
+      end
+    end
+
+    choice_taken = '0;
+    if (own_valid_q && request_flags[own] && next_valid[own]) begin
+      choice_taken = '{valid: 1'b1, bank: own, entry: next_entry[own]};
+    end else if (own_valid_q && !request_flags[own] && head_valid[own]) begin
+      choice_taken = '{valid: 1'b1, bank: own, entry: head_entry[own]};
+    end else if (oldest_taken != '0) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (oldest_taken[bank])
+          choice_taken = '{valid: 1'b1, bank: bank_t'(bank), entry: head_entry[bank]};
+      end
+    end else if (request_q.valid && next_valid[request_q.bank]) begin
+      choice_taken = '{valid: 1'b1, bank: request_q.bank, entry: next_entry[request_q.bank]};
+    end
+  end
+
+  // Register both choices in the read-phase cycle and pick one when the answer comes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choice_kept_q <= '0;
+      choice_taken_q <= '0;
+      request_q <= '0;
+    end else if (rotation_reader_phase) begin
+      choice_kept_q  <= choice_kept;
+      choice_taken_q <= choice_taken;
+    end else begin
+      request_q <= grant ? choice_taken_q : choice_kept_q;
+    end
+  end
+
+  assign reader_bank_valid = request_q.valid && rst_n;
+  assign reader_bank_bank  = request_q.bank;
+  assign reader_bank_cell  = request_q.entry.number;
+
+  // Remember the slot of a granted read, whose data comes back one step later
+  always_ff @(posedge clk) begin
+    if (grant) return_slot_q <= request_q.entry.slot[SLOT_W-1:0];
+  end
+
+  assign read_return = bank_reader_valid;
 
   // Deliver in frame order
+  // Returned data is written in write-phase cycles and slots are read in read-phase cycles, so a
+  // one-port RAM holds the slots.
   assign deliver_slot = deliver_pointer_q[SLOT_W-1:0];
   assign deliver_tag = slot_tag_q[deliver_slot];
-  assign chunk_out_free = !chunk_valid_q || launch_reader_chunk_ready;
-  assign deliver = slot_full_q[deliver_slot] && chunk_out_free &&
+  assign deliver = rotation_reader_phase && slot_full_q[deliver_slot] &&
+      (!chunk_valid_q || launch_reader_chunk_ready) &&
       (!deliver_tag.release_cell || release_in_ready);
   assign release_in_valid = deliver && deliver_tag.release_cell;
 
@@ -430,7 +512,7 @@ module hfg_cell_reader
       deliver_pointer_q <= '0;
     end else begin
       for (int index = 0; index < REORDER_SLOTS; index++) begin
-        if (read_return && return_slot == slot_t'(index)) slot_full_q[index] <= 1'b1;
+        if (read_return && return_slot_q == slot_t'(index)) slot_full_q[index] <= 1'b1;
         else if (deliver && deliver_slot == slot_t'(index)) slot_full_q[index] <= 1'b0;
       end
       if (deliver) deliver_pointer_q <= deliver_pointer_q + 1'b1;
@@ -439,32 +521,52 @@ module hfg_cell_reader
 
   always_ff @(posedge clk) begin
     if (fill_insert) slot_tag_q[fill_slot] <= fill_tag;
-    if (read_return) slot_data_q[return_slot] <= bank_reader_data;
   end
+
+  assign slot_ram_enable  = read_return || deliver;
+  assign slot_ram_address = read_return ? return_slot_q : deliver_slot;
+
+  hfg_ram_sp #(
+      .WIDTH(CHUNK_W),
+      .DEPTH(REORDER_SLOTS)
+  ) u_slots (
+      .clk         (clk),
+      .enable      (slot_ram_enable),
+      .write_enable(read_return),
+      .address     (slot_ram_address),
+      .write_data  (bank_reader_data),
+      .read_data   (slot_ram_data)
+  );
 
   // Hold the outgoing chunk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      load_pending_q <= 1'b0;
+      load_last_q <= 1'b0;
       chunk_valid_q <= 1'b0;
-      chunk_last_q  <= 1'b0;
+      chunk_last_q <= 1'b0;
     end else begin
-      if (deliver || launch_reader_chunk_ready) chunk_valid_q <= deliver;
-      if (deliver) chunk_last_q <= deliver_tag.last;
+      if (deliver || load_pending_q) load_pending_q <= deliver;
+      if (deliver) load_last_q <= deliver_tag.last;
+      if (load_pending_q) begin
+        chunk_valid_q <= 1'b1;
+        chunk_last_q  <= load_last_q;
+      end else if (launch_reader_chunk_ready) begin
+        chunk_valid_q <= 1'b0;
+      end
     end
   end
 
-  // The data register loads on a full head slot without waiting for the release check, to keep
-  // the slot decode and the free-list handshake off its enable. Only the valid flag follows it.
-  assign chunk_load = chunk_out_free && slot_full_q[deliver_slot];
-
   always_ff @(posedge clk) begin
-    if (chunk_load) chunk_data_q <= slot_data_q[deliver_slot];
+    if (load_pending_q) chunk_data_q <= slot_ram_data;
   end
 
-  assign reader_launch_chunk_valid = chunk_valid_q;
+  assign reader_launch_chunk_valid = chunk_valid_q && rst_n;
   assign reader_launch_chunk = '{data: chunk_data_q, last: chunk_last_q};
 
   // Release cells after their last chunk
+  logic release_out_valid;
+
   /* verilator lint_off PINCONNECTEMPTY */
   hfg_fifo #(
       .WIDTH($bits(cell_t)),
@@ -475,7 +577,7 @@ module hfg_cell_reader
       .push_valid(release_in_valid),
       .push_data (deliver_tag.number),
       .push_ready(release_in_ready),
-      .pop_valid (reader_free_valid),
+      .pop_valid (release_out_valid),
       .pop_data  (reader_free_cell),
       .pop_ready (free_reader_ready),
       .count     (),
@@ -483,5 +585,7 @@ module hfg_cell_reader
       .empty     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign reader_free_valid = release_out_valid && rst_n;
 
 endmodule

@@ -32,6 +32,7 @@ module hfg_cell_buffer_tb;
     int length;
     byte unsigned data[$];
     bit fcs_error;
+    bit runt;
     plan_e plan;
     tap_plan_e tap_plan;
     int discard_after;
@@ -84,7 +85,8 @@ module hfg_cell_buffer_tb;
 
   // Clock, reset and time
   logic clk;
-  logic rst_n;
+  // Start in reset with no edge, as a reset held from power-up reaches the flops only at a clock
+  logic rst_n = 1'b0;
   longint cycle;
   bt_t time_now;
 
@@ -96,6 +98,7 @@ module hfg_cell_buffer_tb;
   // DUT
   logic [NUM_PORTS-1:0] rx_buffer_valid;
   beat_t [NUM_PORTS-1:0] rx_buffer_beat;
+  logic [NUM_PORTS-1:0] class_buffer_runt;
   logic [NUM_PORTS-1:0] mode_buffer_decision_valid;
   header_decision_t [NUM_PORTS-1:0] mode_buffer_decision;
   logic [NUM_PORTS-1:0] buffer_mode_tap_free;
@@ -133,6 +136,7 @@ module hfg_cell_buffer_tb;
       .rx_buffer_valid            (rx_buffer_valid),
       .rx_buffer_beat             (rx_buffer_beat),
       .time_buffer_now            (time_now),
+      .class_buffer_runt          (class_buffer_runt),
       .mode_buffer_decision_valid (mode_buffer_decision_valid),
       .mode_buffer_decision       (mode_buffer_decision),
       .buffer_mode_tap_free       (buffer_mode_tap_free),
@@ -174,6 +178,7 @@ module hfg_cell_buffer_tb;
   longint rx_frame_ps[NUM_PORTS];
   longint rx_ready_ps[NUM_PORTS];
   int rx_seq[NUM_PORTS];
+  bit runt_next[NUM_PORTS];
   bit rx_burst;
   tb_frame undecided[NUM_PORTS][$];
   tb_frame unrecorded[NUM_PORTS][$];
@@ -242,6 +247,7 @@ module hfg_cell_buffer_tb;
       rx_pending[port].delete();
       rx_current[port] = null;
       rx_beat[port] = 0;
+      runt_next[port] = 0;
       rx_frame_ps[port] = (cycle + 2) * PERIOD_PS;
       rx_ready_ps[port] = rx_frame_ps[port];
       undecided[port].delete();
@@ -275,6 +281,9 @@ module hfg_cell_buffer_tb;
     for (int port = 0; port < NUM_PORTS; port++) begin
       tb_frame frame;
       rx_buffer_valid[port] <= 1'b0;
+      // Flag a runt in the cycle after its last beat, as the classifier does
+      class_buffer_runt[port] <= runt_next[port];
+      runt_next[port] = 0;
       if (rx_current[port] == null && rx_pending[port].size() > 0 &&
           now_ps >= rx_frame_ps[port] + rx_pending[port][0].gap_ps) begin
         rx_current[port] = rx_pending[port].pop_front();
@@ -302,7 +311,7 @@ module hfg_cell_buffer_tb;
         beat.fcs_error = beat.last && frame.fcs_error;
         rx_buffer_valid[port] <= 1'b1;
         rx_buffer_beat[port]  <= beat;
-        if (rx_beat[port] == 0) begin
+        if (rx_beat[port] == 0 && !frame.runt) begin
           frame.seq = rx_seq[port];
           rx_seq[port] = (rx_seq[port] + 1) % (1 << SEQ_W);
           frame.start_cycle = cycle + 1;
@@ -310,6 +319,11 @@ module hfg_cell_buffer_tb;
           unrecorded[port].push_back(frame);
         end
         rx_beat[port]++;
+        if (beat.last && frame.runt) begin
+          runt_next[port] = 1;
+          frame.done = 1;
+          frames_done++;
+        end
         if (beat.last) begin
           frame.tail_cycle = cycle + 1;
           frame.tail_time  = time_now + bt_t'(BT_PER_CYCLE);
@@ -921,6 +935,98 @@ module hfg_cell_buffer_tb;
     end
   endtask
 
+  // Every frame starts in one bank and reading needs every read slot of two banks
+  // Port p is delayed by 2p cycles and sends a frame every 2P cycles, so each writer owns the same
+  // bank at every frame start. With all ports sending, the frames need one read of the start bank
+  // and one of the next bank in every step. The small build alternates between two start banks.
+  task automatic bank_bound(int frames, int senders, bit backlog = 0);
+    real worst_supply;
+    longint lag_first;
+    longint lag_last;
+    int counted;
+    int quarter;
+    int banks_seen;
+    bit [NUM_BANKS-1:0] start_banks;
+    tb_frame sent[NUM_PORTS][$];
+    clear_environment();
+    overflow_records = 0;
+    no_cell_records = 0;
+    hold_reads = backlog;
+    for (int port = 0; port < senders; port++) begin
+      rx_frame_ps[port] += PERIOD_PS * longint'((2 * ROTATION_POSITIONS - 2 * port) %
+                                                (2 * ROTATION_POSITIONS));
+    end
+    for (int index = 0; index < frames; index++) begin
+      for (int port = 0; port < senders; port++) begin
+        tb_frame frame;
+        frame = add_frame(port, MIN_FRAME_BYTES, PLAN_READ, rotate(port, index));
+        if (index > 0) begin
+          frame.gap_ps = 2 * ROTATION_POSITIONS * PERIOD_PS -
+              longint'(MIN_FRAME_BYTES + OVERHEAD_BYTES) * BYTE_PS;
+        end
+        sent[port].push_back(frame);
+      end
+    end
+
+    // Hold every read until the whole backlog is stored
+    if (backlog) begin
+      while (records < frames * senders) @(posedge clk);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        first_request_cycle[port] = -1;
+        read_bytes[port] = 0;
+      end
+      hold_reads = 0;
+    end
+    wait_drained($sformatf("%0d senders into one bank", senders), longint'(frames) * 2 *
+                 ROTATION_POSITIONS * 4 + 4000);
+    if (backlog) begin
+      worst_supply = 1.0e9;
+      for (int port = 0; port < senders; port++) begin
+        real supply;
+        supply = real'(read_bytes[port]) / real'(last_chunk_cycle[port] - first_request_cycle[port] + 1);
+        if (supply < worst_supply) worst_supply = supply;
+      end
+      $display(
+          "MEASURE bank_backlog senders=%0d worst_read_supply=%.2f B/cycle line_rate=%.2f B/cycle ratio=%.3f",
+          senders, worst_supply, real'(CHUNK_BYTES * 2) / frame_cycles(MIN_FRAME_BYTES),
+          worst_supply / (real'(CHUNK_BYTES * 2) / frame_cycles(MIN_FRAME_BYTES)));
+      if (worst_supply < real'(CHUNK_BYTES * 2) / frame_cycles(MIN_FRAME_BYTES)) begin
+        fail($sformatf("%0d senders: a backlog in one start bank is read below line rate", senders));
+      end
+      return;
+    end
+    lag_first = 0;
+    lag_last = 0;
+    counted = 0;
+    start_banks = '0;
+    quarter = frames / 4;
+    for (int port = 0; port < senders; port++) begin
+      for (int index = 0; index < frames; index++) start_banks[sent[port][index].start_bank] = 1'b1;
+      for (int index = 0; index < quarter; index++) begin
+        lag_first += sent[port][index].done_cycle - sent[port][index].tail_cycle;
+        lag_last += sent[port][frames-1-index].done_cycle - sent[port][frames-1-index].tail_cycle;
+        counted++;
+      end
+    end
+    banks_seen = $countones(start_banks);
+    $display(
+        "MEASURE bank_bound senders=%0d start_banks=%0d lag_first_quarter=%.1f lag_last_quarter=%.1f frame_period=%0d cycles",
+        senders, banks_seen, real'(lag_first) / counted, real'(lag_last) / counted,
+        2 * ROTATION_POSITIONS);
+    if (real'(lag_last) / counted > real'(lag_first) / counted + 2.0 * ROTATION_POSITIONS) begin
+      fail($sformatf(
+           "%0d senders into one bank: read lag grew from %.1f to %.1f cycles",
+           senders,
+           real'(lag_first) / counted,
+           real'(lag_last) / counted
+           ));
+    end
+    if (overflow_records != 0 || no_cell_records != 0) begin
+      fail($sformatf("%0d senders: %0d overflow and %0d no_cell records", senders,
+                     overflow_records, no_cell_records));
+    end
+  endtask
+
   // Cut-through frames beside stored ones, with paced, discarded and bad-tail frames
   task automatic cut_through_mix(int length, tap_plan_e plan, int frames);
     clear_environment();
@@ -987,6 +1093,27 @@ module hfg_cell_buffer_tb;
     wait_drained("random", 400000);
   endtask
 
+  // Runts of up to three beats between kept frames, one beat per cycle on every port
+  task automatic runt_mix(int rounds);
+    clear_environment();
+    rx_burst = 1;
+    for (int index = 0; index < rounds; index++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        tb_frame frame;
+        if (chance(60)) begin
+          frame = add_frame(port, $urandom_range(1, 3 * BEAT_BYTES), PLAN_READ, port);
+          frame.runt = 1;
+        end else begin
+          frame = add_frame(port, chance(10) ? $urandom_range(25, 63) : $urandom_range(64, 300),
+                            chance(30) ? PLAN_CUT_THROUGH : PLAN_READ, rotate(port, index));
+          frame.fcs_error = chance(10);
+        end
+      end
+    end
+    wait_drained("runts", 100000);
+    rx_burst = 0;
+  endtask
+
   // Staging overflow behind a late decision, then normal traffic on the same port
   task automatic overflow_case();
     tb_frame frame;
@@ -1004,6 +1131,8 @@ module hfg_cell_buffer_tb;
     for (int index = 0; index < 20; index++) begin
       frame = add_frame(0, 64 + 37 * index, PLAN_READ, 2);
       frame.may_overflow = index < 8;
+      // Start after the late decision, so at most eight frames of the port are in flight
+      if (index == 0) frame.gap_ps = 400 * PERIOD_PS;
       void'(add_frame(1, 1518, PLAN_READ, 0));
     end
     overflow_records = 0;
@@ -1102,6 +1231,7 @@ module hfg_cell_buffer_tb;
   task automatic quiet_inputs();
     rx_buffer_valid <= '0;
     rx_buffer_beat <= '0;
+    class_buffer_runt <= '0;
     mode_buffer_decision_valid <= '0;
     mode_buffer_decision <= '0;
     mode_buffer_tail_ready <= '0;
@@ -1127,10 +1257,14 @@ module hfg_cell_buffer_tb;
     errors = 0;
     cycle = 0;
     time_now = '0;
-    // Start high so every flop sees the falling edge of reset
-    rst_n = 1'b1;
-    #100ps;
-    rst_n = 1'b0;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "line_rate";
+
+    // Give every flop a falling edge of reset, except when testing a reset held from the start
+    if (scenario != "reset_at_start") begin
+      rst_n = 1'b1;
+      #100ps;
+      rst_n = 1'b0;
+    end
     rx_burst = 0;
     hold_reads = 0;
     bank_mapping = 0;
@@ -1138,7 +1272,6 @@ module hfg_cell_buffer_tb;
     ready_percent = 100;
     tail_ready_percent = 100;
     min_free = NUM_CELLS;
-    if (!$value$plusargs("scenario=%s", scenario)) scenario = "line_rate";
     $display("cell buffer test %s: %0d ports, %0d cells", scenario, NUM_PORTS, NUM_CELLS);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1187,16 +1320,34 @@ module hfg_cell_buffer_tb;
           end
         end
       end
+      "read_bank_bound": begin
+        for (int senders = NUM_PORTS - 1; senders <= NUM_PORTS; senders++) begin
+          $display("[%0d] %0d senders, every frame in one start bank", cycle, senders);
+          bank_bound(240, senders);
+        end
+      end
+      "read_bank_backlog": begin
+        $display("[%0d] backlog of frames in one start bank on every egress", cycle);
+        bank_bound(100, NUM_PORTS, 1);
+      end
       "cut_through": begin
         cut_through_mix(1518, TAP_FOLLOW, 6);
         cut_through_mix(9600, TAP_PACED, 2);
         cut_through_mix(300, TAP_DISCARD, 8);
         cut_through_mix(64, TAP_PACED, 20);
       end
+      "runts": begin
+        runt_mix(200);
+      end
       "errors": begin
         overflow_case();
         tap_fault_case();
         no_cell_case();
+      end
+      "reset_at_start": begin
+        ready_percent = 80;
+        tail_ready_percent = 85;
+        random_mix(300, 150);
       end
       "random": begin
         ready_percent = 80;
