@@ -28,7 +28,8 @@ module hfg_booker_tracker_checker
     if (rst_n === 1'b0) reset_seen <= 1'b1;
   end
 
-  localparam int unsigned COMMIT_CYCLES = 6;
+  // The walk reads one admin entry every other cycle
+  localparam int unsigned COMMIT_CYCLES = 2 * WINDOW_ENTRIES + 2;
 
   // Windows come in order and never overlap
   for (genvar slot = 0; slot + 1 < WINDOW_SLOTS; slot++) begin : g_order

@@ -7,6 +7,7 @@ module hfg_launcher_checker
     input logic                         rst_n,
     // ports of the launcher
     input logic                         booker_launch_valid,
+    input departure_t                   booker_launch_departure,
     input logic                         launch_booker_ready,
     input logic                         launch_buffer_read_valid,
     input read_req_t                    launch_buffer_read,
@@ -24,6 +25,8 @@ module hfg_launcher_checker
     input launcher_event_t              launch_stats_event,
     // internals of the launcher
     input logic                         head_valid,
+    input logic                         start_reached,
+    input logic                         guard_passed,
     input slot_t                        head,
     input logic                         launch,
     input logic                         go,
@@ -47,6 +50,24 @@ module hfg_launcher_checker
 
   localparam int unsigned TIME_W = LT_NS_W + FRAC_W + BYTE_TIME_FRAC_W - FRAC_W;
   localparam int unsigned CHUNK_SHIFT = $clog2(CHUNK_BYTES);
+  localparam int unsigned WIDE_W = LT_NS_W + BT_FRAC_W;
+
+  // Booking time without wrap, over the whole LT range
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  function automatic wide_t wide(lt_t lt);
+    return {lt.ns, lt.frac[FRAC_W-1-:BT_FRAC_W]};
+  endfunction
+
+  // Place a start against LT by the launcher's rule: ahead only while less than a quarter range
+  function automatic wide_t unwrap(bt_t start, lt_t lt);
+    bt_t difference;
+    bt_t behind;
+    difference = start - lt_to_bt(lt);
+    behind = lt_to_bt(lt) - start;
+    if (difference[BT_W-1:BT_W-2] == '0) return wide(lt) + wide_t'(difference);
+    return wide(lt) - wide_t'(behind);
+  endfunction
 
   typedef logic [TIME_W-1:0] fine_time_t;
 
@@ -57,19 +78,27 @@ module hfg_launcher_checker
   logic       frame_open_q;
   logic       first_pending_q;
   logic       first_presented_q;
-  bt_t        start_q;
+  wide_t      start_q;
+  wide_t      start_wide_q      [QUEUE_DEPTH];
+  wide_t      guard_wide_q      [QUEUE_DEPTH];
+  logic       guard_open_q      [QUEUE_DEPTH];
+  wide_t      head_start;
+  wide_t      head_guard;
+  logic       head_guard_open;
+  int         intake_count_q;
+  int         retire_count_q;
   logic       cut_through_q;
   fine_time_t due_next_q;
   fine_time_t due_present_q;
-  bt_t        now_previous_q;
+  wide_t      now_previous_q;
   int         chunk_index_q;
   int         chunk_last_index;
-  bt_t        now;
+  wide_t      now;
   fine_time_t beat_time;
   logic       first_accept;
   int         held_q;
 
-  assign now = lt_to_bt(time_launch_lt);
+  assign now = wide(time_launch_lt);
   assign beat_time = fine_time_t'(time_launch_byte_time) << LANE_W;
   assign first_accept = launch_tx_tvalid && tx_launch_tready && first_pending_q;
 
@@ -90,7 +119,7 @@ module hfg_launcher_checker
 
   always_ff @(posedge clk) begin
     if (launch) begin
-      start_q <= head.start;
+      start_q <= start_wide_q[retire_count_q%QUEUE_DEPTH];
       cut_through_q <= head.cut_through;
     end
     if (first_presented_q) begin
@@ -100,6 +129,32 @@ module hfg_launcher_checker
       due_next_q <= due_next_q + beat_time;
     end
   end
+
+  // Starts of the departures taken, placed on the unwrapped time when they arrive
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_count_q <= 0;
+      retire_count_q <= 0;
+    end else begin
+      if (booker_launch_valid && launch_booker_ready) begin
+        start_wide_q[intake_count_q%QUEUE_DEPTH] <= unwrap(
+            booker_launch_departure.start, time_launch_lt
+        );
+        guard_wide_q[intake_count_q%QUEUE_DEPTH] <= unwrap(
+            booker_launch_departure.guard_limit, time_launch_lt
+        );
+        guard_open_q[intake_count_q%QUEUE_DEPTH] <=
+            (booker_launch_departure.guard_limit - booker_launch_departure.start) >=
+            (bt_t'(1) << (BT_W - 2));
+        intake_count_q <= intake_count_q + 1;
+      end
+      if (retire) retire_count_q <= retire_count_q + 1;
+    end
+  end
+
+  assign head_start = start_wide_q[retire_count_q%QUEUE_DEPTH];
+  assign head_guard = guard_wide_q[retire_count_q%QUEUE_DEPTH];
+  assign head_guard_open = guard_open_q[retire_count_q%QUEUE_DEPTH];
 
   // Departures taken and not yet retired
   always_ff @(posedge clk or negedge rst_n) begin
@@ -141,20 +196,27 @@ module hfg_launcher_checker
 
   // No first beat before its booked start
   a_no_early_start :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) first_presented_q |-> !bt_before(
-      now, start_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) first_presented_q |->
+      now >= start_q);
 
   // A first beat taken more than a period after its start is counted late
   a_late_counted :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) first_accept && bt_before(
-      start_q, now_previous_q
-  ) |=> launch_stats_event.late_launch);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      first_accept && start_q < now_previous_q |=> launch_stats_event.late_launch);
 
   a_late_only_when_late :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) first_accept && !bt_before(
-      start_q, now_previous_q
-  ) |=> !launch_stats_event.late_launch || launch_stats_event.late_drop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      first_accept && start_q >= now_previous_q |=>
+      !launch_stats_event.late_launch || launch_stats_event.late_drop);
+
+  // A head whose start or guard limit LT has passed is seen so, however long it waited
+  a_due_head_reached :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_valid && head_start <= now |-> start_reached);
+
+  a_passed_guard_seen :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_valid && !head_guard_open && head_guard < now |-> guard_passed);
 
   // One frame at a time
   a_one_frame :

@@ -34,8 +34,8 @@ module hfg_window_tracker
 
   typedef enum logic [1:0] {
     COMMIT_IDLE,
-    COMMIT_READ,
-    COMMIT_DATA,
+    COMMIT_WALK,
+    COMMIT_LAST,
     COMMIT_CHECK
   } commit_state_e;
 
@@ -59,6 +59,14 @@ module hfg_window_tracker
   bt_t                              commit_base_q;
   bt_t                              commit_limit_base_q;
   bt_t                              commit_first_limit_q;
+  window_count_t                    walk_index_q;
+  logic                             walk_last;
+  logic                             walk_data_q;
+  window_count_t                    walk_data_index_q;
+  window_ns_t                       walk_stop_q;
+  logic                             walk_entry_bad;
+  logic                             table_bad_q;
+  logic                             commit_lead_short;
   logic                             commit_bad;
   logic                             commit_start;
   logic                             commit_read;
@@ -97,7 +105,10 @@ module hfg_window_tracker
       (32'(regs_tracker_count) > WINDOW_ENTRIES) ||
       ((regs_tracker_count != '0) && (regs_tracker_cycle_time == '0));
   assign commit_start = regs_tracker_commit && !commit_bad;
-  assign commit_read = (commit_state_q == COMMIT_READ) && booker_tracker_read_slot;
+
+  // Walk the admin half, one entry per read slot, entry 0 also for an empty table
+  assign commit_read = (commit_state_q == COMMIT_WALK) && booker_tracker_read_slot;
+  assign walk_last = (32'(walk_index_q) + 1) >= 32'(commit_count_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,17 +117,58 @@ module hfg_window_tracker
       case (commit_state_q)
         COMMIT_IDLE: begin
           if (commit_start) begin
-            commit_state_q <= COMMIT_READ;
+            commit_state_q <= COMMIT_WALK;
           end
         end
-        COMMIT_READ: begin
-          if (commit_read) begin
-            commit_state_q <= COMMIT_DATA;
+        COMMIT_WALK: begin
+          if (commit_read && walk_last) begin
+            commit_state_q <= COMMIT_LAST;
           end
         end
-        COMMIT_DATA: commit_state_q <= COMMIT_CHECK;
+        COMMIT_LAST: commit_state_q <= COMMIT_CHECK;
         default: commit_state_q <= COMMIT_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_index_q <= '0;
+      walk_data_q  <= 1'b0;
+    end else begin
+      if (commit_start) begin
+        walk_index_q <= '0;
+      end else if (commit_read) begin
+        walk_index_q <= walk_index_q + 1'b1;
+      end
+      walk_data_q <= commit_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_read) begin
+      walk_data_index_q <= walk_index_q;
+    end
+  end
+
+  // Check each entry against the cycle time and the entry before it
+  assign walk_entry_bad = (table_tracker_entry.start >= table_tracker_entry.stop) ||
+      (table_tracker_entry.stop > commit_cycle_q) ||
+      ((walk_data_index_q != '0) && (table_tracker_entry.start < walk_stop_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_bad_q <= 1'b0;
+    end else if (commit_start) begin
+      table_bad_q <= 1'b0;
+    end else if (walk_data_q && (walk_data_index_q < commit_count_q) && walk_entry_bad) begin
+      table_bad_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_data_q) begin
+      walk_stop_q <= table_tracker_entry.stop;
     end
   end
 
@@ -130,23 +182,23 @@ module hfg_window_tracker
 
   // Place the first new window from admin entry 0
   always_ff @(posedge clk) begin
-    if (commit_state_q == COMMIT_READ) begin
+    if (commit_state_q == COMMIT_WALK) begin
       commit_limit_base_q <= commit_base_q - booker_tracker_guard_period;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_state_q == COMMIT_DATA) begin
+    if (walk_data_q && (walk_data_index_q == '0)) begin
       commit_first_limit_q <= commit_limit_base_q + ns_to_bt(table_tracker_entry.start);
     end
   end
 
-  // Refuse a table whose first window would fall on bookings already made
+  // Refuse a malformed table, or one whose first window would fall on bookings already made
   // The check runs at least three cycles after the tracker stopped offering windows, so every
   // best-effort step started on the old windows has updated next-free by then.
-  assign commit_refuse = (commit_state_q == COMMIT_CHECK) && (commit_count_q != '0) && bt_before(
-      commit_first_limit_q, calendar_tracker_next_free
-  );
+  assign commit_lead_short = bt_before(commit_first_limit_q, calendar_tracker_next_free);
+  assign commit_refuse = (commit_state_q == COMMIT_CHECK) && (commit_count_q != '0) &&
+      (table_bad_q || commit_lead_short);
   assign commit_accept = (commit_state_q == COMMIT_CHECK) && !commit_refuse;
 
   // Drop held windows that start at or after the base time
@@ -172,7 +224,7 @@ module hfg_window_tracker
   assign fetch_read = booker_tracker_read_slot && (commit_state_q == COMMIT_IDLE) &&
       (oper_count_q != '0) && (filled_q != filled_t'(WINDOW_SLOTS)) && !fetch_reading_q;
   assign tracker_table_read = fetch_read || commit_read;
-  assign tracker_table_address = commit_read ? {!oper_half_q, window_index_t'(0)} :
+  assign tracker_table_address = commit_read ? {!oper_half_q, window_index_t'(walk_index_q)} :
       {oper_half_q, fetch_index_q};
 
   always_ff @(posedge clk or negedge rst_n) begin

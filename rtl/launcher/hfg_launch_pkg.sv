@@ -50,6 +50,7 @@ package hfg_launch_pkg;
     byte_count_t tail_bytes;
     bt_t         start;
     bt_t         guard_limit;
+    logic        guard_open;
     stamp_t      offset;
     corr_t       correction;
   } slot_t;
@@ -169,6 +170,16 @@ package hfg_launch_pkg;
   // Sum by the prefix adder, modulo 2^WORD_W
   function automatic word_t prefix_sum(word_t augend, word_t addend, logic carry_in);
     return augend ^ addend ^ prefix_carries(augend, addend, carry_in);
+  endfunction
+
+  // Booking time strictly past, that is not less than a quarter of the range ahead of now
+  function automatic logic bt_past(bt_t target, bt_t now);
+    // Only the two top bits of the difference decide.
+    /* verilator lint_off UNUSEDSIGNAL */
+    bt_t difference;
+    /* verilator lint_on UNUSEDSIGNAL */
+    difference = target - now;
+    return difference[BT_W-1:BT_W-2] != '0;
   endfunction
 
 endpackage

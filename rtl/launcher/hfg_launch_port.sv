@@ -67,6 +67,8 @@ module hfg_launch_port
   bt_t                               stay_guard;
   bt_t                               move_start;
   bt_t                               move_guard;
+  logic                              move_start_late;
+  logic                              move_guard_late;
   logic                              attach;
   slot_index_t                       attach_index;
 
@@ -173,6 +175,7 @@ module hfg_launch_port
       .queue_booker_ready        (launch_booker_ready),
       .regs_queue_ingress_latency(regs_launch_ingress_latency),
       .regs_queue_egress_latency (regs_launch_egress_latency),
+      .time_queue_bt_next        (time_launch_bt_next),
       .queue_port_intake         (intake),
       .queue_port_intake_index   (intake_index),
       .queue_port_head_valid     (head_valid),
@@ -184,6 +187,8 @@ module hfg_launch_port
       .queue_port_stay_guard     (stay_guard),
       .queue_port_move_start     (move_start),
       .queue_port_move_guard     (move_guard),
+      .queue_port_move_start_late(move_start_late),
+      .queue_port_move_guard_late(move_guard_late),
       .launch_buffer_read_valid  (launch_buffer_read_valid),
       .launch_buffer_read        (launch_buffer_read),
       .buffer_launch_read_ready  (buffer_launch_read_ready),
@@ -200,31 +205,34 @@ module hfg_launch_port
   hfg_launch_compare #(
       .STRICT(1'b0)
   ) start_compare (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .time_compare_bt_next(time_launch_bt_next),
-      .port_compare_stay   (stay_start),
-      .port_compare_move   (move_start),
-      .port_compare_retire (retire),
-      .port_compare_target (head.start),
-      .compare_port_reached(start_reached),
-      .compare_port_past   (start_past)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .time_compare_now_next (time_launch_bt_next),
+      .port_compare_valid    (head_valid),
+      .port_compare_stay     (stay_start),
+      .port_compare_move     (move_start),
+      .port_compare_move_late(move_start_late),
+      .port_compare_retire   (retire),
+      .port_compare_target   (head.start),
+      .compare_port_reached  (start_reached),
+      .compare_port_past     (start_past)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
   hfg_launch_compare #(
-      .STRICT(1'b1),
-      .RECENT(1'b1)
+      .STRICT(1'b1)
   ) guard_compare (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .time_compare_bt_next(time_launch_bt_next),
-      .port_compare_stay   (stay_guard),
-      .port_compare_move   (move_guard),
-      .port_compare_retire (retire),
-      .port_compare_target (head.guard_limit),
-      .compare_port_reached(guard_passed),
-      .compare_port_past   ()
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .time_compare_now_next (time_launch_bt_next),
+      .port_compare_valid    (head_valid),
+      .port_compare_stay     (stay_guard),
+      .port_compare_move     (move_guard),
+      .port_compare_move_late(move_guard_late),
+      .port_compare_retire   (retire),
+      .port_compare_target   (head.guard_limit),
+      .compare_port_reached  (guard_passed),
+      .compare_port_past     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -414,7 +422,7 @@ module hfg_launch_port
 
   // Decide launch or drop for the head
   assign ct_drop = head.cut_through && head_attached && (head_fault || head_tail_bad);
-  assign guard_drop = start_reached && guard_passed && !head.protect &&
+  assign guard_drop = start_reached && guard_passed && !head.protect && !head.guard_open &&
       (!head.cut_through || head_attached);
   assign beat_ready = head.cut_through ? head_attached && first_valid : chunk_valid;
   assign launch = frame_state_q == FRAME_WAIT && head_valid && !ct_drop && !guard_drop &&

@@ -11,6 +11,7 @@ module hfg_launch_queue
     output logic                        queue_booker_ready,
     input  latency_t    [NUM_PORTS-1:0] regs_queue_ingress_latency,
     input  latency_t                    regs_queue_egress_latency,
+    input  bt_t                         time_queue_bt_next,
     // slot taken in this cycle
     output logic                        queue_port_intake,
     output slot_index_t                 queue_port_intake_index,
@@ -25,6 +26,8 @@ module hfg_launch_queue
     output bt_t                         queue_port_stay_guard,
     output bt_t                         queue_port_move_start,
     output bt_t                         queue_port_move_guard,
+    output logic                        queue_port_move_start_late,
+    output logic                        queue_port_move_guard_late,
     // stored frame reads
     output logic                        launch_buffer_read_valid,
     output read_req_t                   launch_buffer_read,
@@ -64,6 +67,11 @@ module hfg_launch_queue
   logic                           attach_bypass;
   slot_index_t                    age_index;
   latency_t     [ PORT_CODES-1:0] ingress_latency;
+  slot_index_t                    scan_q;
+  logic         [QUEUE_DEPTH-1:0] start_late_q;
+  logic         [QUEUE_DEPTH-1:0] guard_late_q;
+  logic                           scan_start_late;
+  logic                           scan_guard_late;
 
   // Accept while a slot is free
   assign queue_booker_ready = count_q != queue_count_t'(QUEUE_DEPTH);
@@ -95,6 +103,8 @@ module hfg_launch_queue
     intake_slot.tail_bytes = byte_count_t'(lane_t'(booker_queue_departure.length - 1'b1)) + 1'b1;
     intake_slot.start = booker_queue_departure.start;
     intake_slot.guard_limit = booker_queue_departure.guard_limit;
+    intake_slot.guard_open =
+        bt_past(booker_queue_departure.guard_limit, booker_queue_departure.start);
     intake_slot.offset = stamp_t'(prefix_sum(word_t'(offset_sum), word_t'(offset_carry), 1'b1));
     intake_slot.correction = booker_queue_departure.correction;
   end
@@ -155,6 +165,32 @@ module hfg_launch_queue
       intake_slot.start;
   assign queue_port_move_guard = (count_q > queue_count_t'(1)) ?
       slot_q[after_head].guard_limit : intake_slot.guard_limit;
+
+  // Mark slots whose start or guard limit has passed, one slot per cycle
+  // A slot behind the head is not compared every cycle, and after a long MAC stall its
+  // wrapped compare would turn back to ahead, so each slot keeps a sticky flag from the scan.
+  assign scan_start_late = bt_past(slot_q[scan_q].start, time_queue_bt_next);
+  assign scan_guard_late = bt_past(slot_q[scan_q].guard_limit, time_queue_bt_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q       <= '0;
+      start_late_q <= '0;
+      guard_late_q <= '0;
+    end else begin
+      scan_q <= scan_q + 1'b1;
+      if (scan_start_late) start_late_q[scan_q] <= 1'b1;
+      if (scan_guard_late) guard_late_q[scan_q] <= 1'b1;
+      if (intake) begin
+        start_late_q[tail_q] <= 1'b0;
+        guard_late_q[tail_q] <= 1'b0;
+      end
+    end
+  end
+
+  // Hand the flags of the next head to the compares
+  assign queue_port_move_start_late = (count_q > queue_count_t'(1)) && start_late_q[after_head];
+  assign queue_port_move_guard_late = (count_q > queue_count_t'(1)) && guard_late_q[after_head];
 
   // Find the oldest slot still to be read and the oldest still to be attached
   always_comb begin

@@ -103,6 +103,12 @@ module hfg_launcher_tb;
     int                stall_beat;
     int                stall_cycles;
     bit                bad_tail_drop;
+    logic       [71:0] start_wide;
+    logic       [71:0] guard_wide;
+    bit                guard_open;
+    bit                may_drop;
+    bit                may_stomp;
+    bit                staging_fault;
   endclass
 
   case_c cases[$];
@@ -131,8 +137,15 @@ module hfg_launcher_tb;
     return {8'd0, lt, 8'd0};
   endfunction
 
+  // Booking time without wrap
+  function automatic logic [71:0] wide_of(lt_t lt);
+    return {lt.ns, lt.frac[31:8]};
+  endfunction
+
   // ---------------------------------------------------------------- time model
-  assign lt_next = lt_t'(80'(lt_q) + INCR);
+  logic [79:0] lt_jump = '0;
+
+  assign lt_next = lt_t'(80'(lt_q) + INCR + lt_jump);
 
   initial lt_q = '{ns: 48'h0000_FFFF_E000, frac: 32'h0};
 
@@ -215,6 +228,8 @@ module hfg_launcher_tb;
   end
 
   // ---------------------------------------------------------------- tap model
+  localparam int STAGING_TRAIL = 960;
+  int tap_faults = 0;
   case_c tap_case;
   bit tap_on = 0;
   int tap_index;
@@ -283,6 +298,19 @@ module hfg_launcher_tb;
         buffer_launch_tap_fault[P] <= 1'b1;
         tap_on = 0;
       end
+
+      // Fault when the frame trails its RX side by more than 30 staging chunks
+      if (tap_on && tap_case.staging_fault) begin
+        int arrived;
+        arrived = 0;
+        while (arrived < (tap_case.data.size() + 7) / 8 && beat_avail(tap_case, arrived) <= cycle)
+          arrived++;
+        if (8 * (arrived - tap_index) > STAGING_TRAIL) begin
+          buffer_launch_tap_fault[P] <= 1'b1;
+          tap_on = 0;
+          tap_faults++;
+        end
+      end
       buffer_launch_tap_valid[P] <= 1'b0;
       buffer_launch_tap_tail_seen[P] <= 1'b0;
       buffer_launch_tap_tail_bad[P] <= 1'b0;
@@ -299,6 +327,7 @@ module hfg_launcher_tb;
 
   // ---------------------------------------------------------------- TX model and scoreboard
   int tx_ready_percent = 100;
+  bit tx_hold = 0;
   bit tx_waiting = 0;
   byte unsigned rx_bytes[$];
   longint present_cycle[$];
@@ -314,9 +343,38 @@ module hfg_launcher_tb;
   int back_to_back = 0, cut_after_cut = 0;
   int exp_stomps = 0, exp_late_launches = 0, exp_late_drops = 0;
 
-  function automatic bit bt_ge(bt_t a, bt_t b);
-    return !bt_before(a, b);
-  endfunction
+  // A case that did not come out: expected, allowed, or a loss
+  // A best-effort stored frame can only be missing through a drop at its guard limit, which
+  // takes the oldest late drop event seen.
+  longint late_drop_cycles[$];
+
+  task automatic settle_missing(case_c c);
+    longint drop_cycle;
+    if (!c.dropped && !c.may_drop) begin
+      $error("case %0d %s never came out", c.id, c.name);
+      errors++;
+    end else if (!c.dep.protect && !c.dep.cut_through) begin
+      if (late_drop_cycles.size() == 0) begin
+        $error("case %0d %s missing with no late drop", c.id, c.name);
+        errors++;
+      end else begin
+        drop_cycle = late_drop_cycles.pop_front();
+        if (c.may_drop) begin
+          exp_late_drops++;
+          if (c.start_wide < wide_of(lt_at[drop_cycle])) exp_late_launches++;
+        end
+        if (!(c.guard_wide < wide_of(lt_at[drop_cycle]))) begin
+          $error("case %0d %s dropped before its guard limit", c.id, c.name);
+          errors++;
+        end
+      end
+    end else if (c.dep.protect && !c.dep.cut_through) begin
+      $error("case %0d %s: protected stored frame missing", c.id, c.name);
+      errors++;
+    end
+    done_q.push_back(c);
+    $display("[%0d] case %0d %s: dropped%s", cycle, c.id, c.name, c.dropped ? " as expected" : "");
+  endtask
 
   task automatic check_frame();
     case_c c;
@@ -326,12 +384,21 @@ module hfg_launcher_tb;
     logic [47:0] residence;
     logic [63:0] corr;
     lt_t la;
+    int found;
     n = rx_bytes.size();
-    while (expect_q.size() > 0 && expect_q[0].dropped) begin
-      c = expect_q.pop_front();
-      done_q.push_back(c);
-      $display("[%0d] case %0d %s: dropped as expected", cycle, c.id, c.name);
+
+    // Find the case by the number in its source address, or else take the next one expected
+    found = -1;
+    if (n >= 12) begin
+      foreach (expect_q[i]) begin
+        if (found < 0 && expect_q[i].id == {rx_bytes[10], rx_bytes[11]}) found = i;
+      end
     end
+    if (found < 0) begin
+      found = 0;
+      while (found < expect_q.size() && expect_q[found].dropped) found++;
+    end
+    for (int i = 0; i < found && expect_q.size() > 0; i++) settle_missing(expect_q.pop_front());
     if (expect_q.size() == 0) begin
       $error("frame of %0d bytes with no case left", n);
       errors++;
@@ -358,6 +425,11 @@ module hfg_launcher_tb;
     end
     // FCS over everything ahead of the last four bytes
     fcs = crc32(exp, n - 4);
+    if (c.may_stomp && n >= 4 && {rx_bytes[n-1], rx_bytes[n-2], rx_bytes[n-3], rx_bytes[n-4]} == ~fcs)
+    begin
+      c.stomp = 1;
+      exp_stomps++;
+    end
     if (c.stomp) fcs = ~fcs;
     for (int i = 0; i < 4; i++) exp[n-4+i] = fcs[8*i+:8];
     for (int i = 0; i < n; i++) begin
@@ -369,13 +441,18 @@ module hfg_launcher_tb;
       end
     end
     // late when the cycle before the MAC took the first beat was already past the start
-    if (bt_before(c.dep.start, lt_to_bt(lt_at[accept_first-1]))) exp_late_launches++;
+    if (c.start_wide < wide_of(lt_at[accept_first-1])) exp_late_launches++;
+    // A best-effort frame never starts after its guard limit
+    if (!c.dep.protect && !c.guard_open && wide_of(lt_at[present_cycle[0]]) > c.guard_wide) begin
+      $error("case %0d %s: first beat after its guard limit", c.id, c.name);
+      errors++;
+    end
     // timed start
-    if (!bt_ge(lt_to_bt(lt_at[present_cycle[0]]), c.dep.start)) begin
+    if (wide_of(lt_at[present_cycle[0]]) < c.start_wide) begin
       $error("case %0d %s: first beat before its start", c.id, c.name);
       errors++;
     end
-    if (c.on_time && bt_ge(lt_to_bt(lt_at[present_cycle[0]-1]), c.dep.start)) begin
+    if (c.on_time && wide_of(lt_at[present_cycle[0]-1]) >= c.start_wide) begin
       $error("case %0d %s: first beat later than the first cycle at its start (%0d)", c.id,
              c.name, present_cycle[0]);
       errors++;
@@ -450,13 +527,188 @@ module hfg_launcher_tb;
         tx_tready[P] <= 1'b0;
         stall_left--;
       end
+      if (tx_hold) tx_tready[P] <= 1'b0;
       if (stats_event[P].tx_frame) tx_frames++;
       if (stats_event[P].stomp) tx_stomps++;
       if (stats_event[P].late_launch) late_launches++;
-      if (stats_event[P].late_drop) late_drops++;
+      if (stats_event[P].late_drop) begin
+        late_drops++;
+        late_drop_cycles.push_back(cycle);
+      end
       foreach (stats_event[port]) if (stats_event[port].ct_bad_tail_drop) bad_tail_drops++;
     end
   end
+
+  // ---------------------------------------------------------------- compare at a reduced width
+  // The launch compares run here at 14 bits, so a wait of more than half or three quarters of
+  // the time range takes a few thousand cycles instead of 134 ms.
+  localparam int SMALL_W = 14;
+  localparam int SMALL_NEAR_W = 6;
+  localparam longint SMALL_RANGE = 64'd1 << SMALL_W;
+
+  logic [SMALL_W-1:0] small_now_next;
+  logic [SMALL_W-1:0] small_stay;
+  logic [SMALL_W-1:0] small_move;
+  logic [SMALL_W-1:0] small_target;
+  logic               small_valid = 1'b0;
+  logic               small_move_late = 1'b0;
+  logic               small_retire = 1'b0;
+  logic               small_start_reached;
+  logic               small_start_past;
+  logic               small_guard_reached;
+  logic               small_guard_past;
+
+  hfg_launch_compare #(
+      .STRICT    (1'b0),
+      .WIDTH     (SMALL_W),
+      .NEAR_WIDTH(SMALL_NEAR_W)
+  ) small_start (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .time_compare_now_next (small_now_next),
+      .port_compare_valid    (small_valid),
+      .port_compare_stay     (small_stay),
+      .port_compare_move     (small_move),
+      .port_compare_move_late(small_move_late),
+      .port_compare_retire   (small_retire),
+      .port_compare_target   (small_target),
+      .compare_port_reached  (small_start_reached),
+      .compare_port_past     (small_start_past)
+  );
+
+  hfg_launch_compare #(
+      .STRICT    (1'b1),
+      .WIDTH     (SMALL_W),
+      .NEAR_WIDTH(SMALL_NEAR_W)
+  ) small_guard (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .time_compare_now_next (small_now_next),
+      .port_compare_valid    (small_valid),
+      .port_compare_stay     (small_stay),
+      .port_compare_move     (small_move),
+      .port_compare_move_late(small_move_late),
+      .port_compare_retire   (small_retire),
+      .port_compare_target   (small_target),
+      .compare_port_reached  (small_guard_reached),
+      .compare_port_past     (small_guard_past)
+  );
+
+  // Unwrapped time and target of the reduced-width compares
+  longint small_now_abs;
+  longint small_target_abs;
+  int small_errors = 0;
+
+  string small_step_name = "";
+
+  // Check both compares against the unwrapped times in every cycle of a named step
+  always @(posedge clk) begin
+    if (small_step_name != "" && (small_start_reached !== (small_now_abs >= small_target_abs) ||
+                                  small_guard_reached !== (small_now_abs > small_target_abs)))
+    begin
+      if (small_errors < 100) begin
+        $error("%s: time %0d after the target: start reached %b, guard passed %b",
+               small_step_name, small_now_abs - small_target_abs, small_start_reached,
+               small_guard_reached);
+      end
+      small_errors++;
+      errors++;
+    end
+  end
+
+  task automatic small_check(string step);
+    small_step_name = step;
+  endtask
+
+  // Step the unwrapped time by one cycle and present it
+  task automatic small_step(longint step_size);
+    @(negedge clk);
+    small_retire = 1'b0;
+    small_now_abs += step_size;
+    small_now_next = SMALL_W'(small_now_abs);
+  endtask
+
+  // Move the head to a new target through the retire path
+  task automatic small_retire_to(longint target_abs, bit late);
+    small_step_name = "";
+    @(negedge clk);
+    small_now_abs += 3;
+    small_now_next = SMALL_W'(small_now_abs);
+    small_move = SMALL_W'(target_abs);
+    small_move_late = late;
+    small_retire = 1'b1;
+    @(negedge clk);
+    small_retire = 1'b0;
+    small_move_late = 1'b0;
+    small_target_abs = target_abs;
+    small_target = SMALL_W'(target_abs);
+    small_stay = small_target;
+    small_now_abs += 3;
+    small_now_next = SMALL_W'(small_now_abs);
+  endtask
+
+  task automatic small_compare_test();
+    small_step_name = "";
+    $display("[%0d] launch compare at %0d bits: targets held past half and three quarters of the range",
+             cycle, SMALL_W);
+
+    // A head reached near its target stays reached for more than a whole range
+    small_now_abs = 1000;
+    small_target_abs = 1200;
+    small_target = SMALL_W'(small_target_abs);
+    small_stay = small_target;
+    small_move = small_target;
+    small_now_next = SMALL_W'(small_now_abs);
+    small_step(3);
+    small_valid = 1'b1;
+    repeat (3) small_step(3);
+    while (small_now_abs < small_target_abs + SMALL_RANGE + 2000) begin
+      small_step(3);
+      small_check("held head");
+    end
+
+    // A departure that waited three quarters of a range, flagged by the queue scan
+    small_retire_to(small_now_abs - (SMALL_RANGE * 13) / 16, 1'b1);
+    repeat (200) begin
+      small_check("flagged next head");
+      small_step(3);
+    end
+
+    // A departure that waited between half and three quarters of a range, not flagged
+    small_retire_to(small_now_abs - (SMALL_RANGE * 10) / 16, 1'b0);
+    repeat (200) begin
+      small_check("unflagged next head");
+      small_step(3);
+    end
+
+    // A departure ahead is reached exactly on time, and the old flag is gone
+    small_retire_to(small_now_abs + 150, 1'b0);
+    repeat (200) begin
+      small_check("next head ahead");
+      small_step(3);
+    end
+
+    // An empty queue clears the flag before the next head
+    small_step_name = "";
+    @(negedge clk);
+    small_valid = 1'b0;
+    small_now_abs += 3;
+    small_now_next = SMALL_W'(small_now_abs);
+    repeat (3) small_step(3);
+    small_target_abs = small_now_abs + 90;
+    small_target = SMALL_W'(small_target_abs);
+    small_stay = small_target;
+    small_step(3);
+    small_valid = 1'b1;
+    repeat (2) small_step(3);
+    repeat (200) begin
+      small_check("head after an empty queue");
+      small_step(3);
+    end
+    small_step_name = "";
+    small_valid = 1'b0;
+    $display("[%0d] launch compare at %0d bits: %0d mismatches", cycle, SMALL_W, small_errors);
+  endtask
 
   // ---------------------------------------------------------------- stimulus
   int jit_lead = 0;
@@ -477,12 +729,15 @@ module hfg_launcher_tb;
     c.fault_after = -1;
     c.hiccup_beat = 1 << 20;
     c.stall_beat = -1;
+    c.start_wide = '0;
     c.ingress_num = 2560;
     c.ingress_den = 2353;
     c.corr_offset = 0;
     // header
     for (int i = 0; i < 6; i++) c.data.push_back(ptp_tags >= 0 ? 8'h01 : 8'h02);
-    for (int i = 0; i < 6; i++) c.data.push_back(8'h10 + 8'(i));
+    for (int i = 0; i < 4; i++) c.data.push_back(8'h10 + 8'(i));
+    c.data.push_back(8'(c.id >> 8));
+    c.data.push_back(8'(c.id));
     if (ptp_tags >= 0) begin
       for (int t = 0; t < ptp_tags; t++) begin
         c.data.push_back(8'h81);
@@ -542,6 +797,14 @@ module hfg_launcher_tb;
 
   task automatic push(case_c c);
     if (c.dep.guard_limit == '0) c.dep.guard_limit = c.dep.start + {1'b0, {(BT_W - 1) {1'b1}}};
+    // Departures made here lie within a half range of LT unless the case placed its own start
+    if (c.start_wide == '0) begin
+      bt_t ahead;
+      ahead = c.dep.start - lt_to_bt(lt_q);
+      c.start_wide = wide_of(lt_q) + {{(72 - BT_W) {ahead[BT_W-1]}}, ahead};
+    end
+    c.guard_open = (c.dep.guard_limit - c.dep.start) >= (bt_t'(1) << (BT_W - 2));
+    c.guard_wide = c.start_wide + 72'(bt_t'(c.dep.guard_limit - c.dep.start));
     cases.push_back(c);
     expect_q.push_back(c);
     if (c.dep.cut_through) by_key[int'(c.dep.ingress)*64+int'(c.dep.seq)] = c;
@@ -584,17 +847,7 @@ module hfg_launcher_tb;
     end while ((pending() > 0 || tx_tvalid[P] || dep_q.size() > 0) && guard < 20000);
     repeat (200) @(negedge clk);
     // drops at the end of the list are settled here
-    while (expect_q.size() > 0 && expect_q[0].dropped) begin
-      case_c c;
-      c = expect_q.pop_front();
-      done_q.push_back(c);
-      $display("[%0d] case %0d %s: dropped as expected", cycle, c.id, c.name);
-    end
-    if (expect_q.size() > 0) begin
-      $error("case %0d %s never came out", expect_q[0].id, expect_q[0].name);
-      errors++;
-      expect_q.delete();
-    end
+    while (expect_q.size() > 0) settle_missing(expect_q.pop_front());
     // tap discards, which may follow the last beat by a cycle
     foreach (done_q[i]) begin
       if (done_q[i].discard_expected && !done_q[i].discard_seen) begin
@@ -603,6 +856,163 @@ module hfg_launcher_tb;
       end
     end
     done_q.delete();
+  endtask
+
+  // One TX MAC holds tready low for 100 us in mid-traffic at 80 % load. Departures keep coming
+  // as a calendar would make them, at most 128 waiting ahead of the launcher, so the ones
+  // held through the stall are late. Protected windows of 3 us every 25 us shape the
+  // best-effort bookings and their guard limits.
+  localparam longint STALL_CYCLES = 42_500;
+  localparam longint WINDOW_PERIOD_NS = 25_000;
+  localparam longint WINDOW_OPEN_NS = 20_000;
+  localparam longint WINDOW_CLOSE_NS = 23_000;
+  localparam longint GUARD_NS = 100;
+  localparam int CALENDAR_DEPTH = 128;
+
+  // The frame now on TX, found by the number in its source address
+  function automatic bit long_cut_sending();
+    foreach (expect_q[i]) begin
+      if (expect_q[i].id == {rx_bytes[10], rx_bytes[11]}) begin
+        return expect_q[i].dep.cut_through && expect_q[i].data.size() >= 1500;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Cut-through frames of one ingress still waiting, each holding one of its two tap readers
+  function automatic int cut_waiting(port_t ingress);
+    int count;
+    count = 0;
+    foreach (expect_q[i]) begin
+      if (expect_q[i].dep.cut_through && expect_q[i].dep.ingress == ingress) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic tx_stall_test();
+    localparam logic [71:0] NS = 72'd1 << 24;
+    logic [71:0] window_base;
+    logic [71:0] next_start;
+    logic [71:0] byte_wide;
+    logic [71:0] period_wide;
+    logic [71:0] duration;
+    logic [71:0] window_open;
+    logic [71:0] window_close;
+    longint stall_from;
+    longint stall_until;
+    longint end_cycle;
+    int kind;
+    int length;
+    int made = 0;
+    int skipped = 0;
+    int faults_before;
+    int late_before;
+    int drops_before;
+    int stomps_before;
+    case_c c;
+    bit have_frame;
+
+    $display("[%0d] TX held for 100 us in mid-traffic at 80 %% load", cycle);
+    faults_before = tap_faults;
+    late_before = late_launches;
+    drops_before = late_drops;
+    stomps_before = tx_stomps;
+    byte_wide = 72'((BYTE_TIME >> 16) + 1);
+    period_wide = 72'(INCR >> 8) + 72'(INCR[7:0] != 0);
+    window_base = wide_of(lt_q);
+    next_start = wide_of(lt_q) + 1000 * NS;
+    stall_from = cycle + 6000;
+    stall_until = -1;
+    end_cycle = cycle + 6000 + STALL_CYCLES + 15000;
+    have_frame = 0;
+    while (cycle < end_cycle) begin
+      @(negedge clk);
+
+      // Hold TX in the middle of the first long cut-through frame after the start of the stall
+      if (stall_until < 0 && cycle >= stall_from && tx_tvalid[P] && rx_bytes.size() >= 200 &&
+          long_cut_sending()) begin
+        tx_hold = 1;
+        stall_until = cycle + STALL_CYCLES;
+        $display("[%0d] TX held", cycle);
+      end
+      if (tx_hold && cycle >= stall_until) begin
+        tx_hold = 0;
+        $display("[%0d] TX released", cycle);
+      end
+
+      // Plan the next frame
+      if (!have_frame) begin
+        kind = $urandom % 10;
+        length = (kind >= 8) ? 1518 : 64 + $urandom % 700;
+        c = make_frame($sformatf("stall traffic %0d", made), length,
+                       (kind < 3 && $urandom % 2 == 0) ? int'($urandom % 3) : -1);
+        c.on_time = 0;
+        c.dep.protect = kind >= 3 && kind < 6 ? 1'b0 : 1'b1;
+        duration = 72'(c.data.size() + 20) * byte_wide;
+
+        // Keep a best-effort frame out of every window and its guard band
+        if (!c.dep.protect) begin
+          longint window_index;
+          window_index = longint'((next_start - window_base) / (WINDOW_PERIOD_NS * NS));
+          window_open = window_base + 72'(window_index * WINDOW_PERIOD_NS + WINDOW_OPEN_NS) * NS;
+          window_close = window_base + 72'(window_index * WINDOW_PERIOD_NS + WINDOW_CLOSE_NS) * NS;
+          if (next_start >= window_close) begin
+            window_open += 72'(WINDOW_PERIOD_NS) * NS;
+            window_close += 72'(WINDOW_PERIOD_NS) * NS;
+          end
+          if (next_start + duration + period_wide + 72'(GUARD_NS) * NS > window_open) begin
+            next_start = window_close;
+            window_open += 72'(WINDOW_PERIOD_NS) * NS;
+          end
+          c.dep.guard_limit = bt_t'(window_open - 72'(GUARD_NS) * NS - duration);
+        end
+        have_frame = 1;
+        made++;
+      end
+
+      // Book it once its time comes near, unless the calendar's departure queue is full. Without
+      // a free tap reader of its ingress a cut-through frame goes store-and-forward.
+      if (have_frame && kind >= 6 && kind < 9 && cut_waiting(c.dep.ingress) >= 2) kind = 2;
+      if (have_frame && kind >= 6 && kind < 9 &&
+          wide_of(lt_t'(80'(lt_q) + 3 * INCR)) >= next_start) begin
+        if (dep_q.size() >= CALENDAR_DEPTH) begin
+          skipped++;
+        end else begin
+          c.may_drop = 1;
+          c.may_stomp = 1;
+          c.out_len = -1;
+          c.staging_fault = 1;
+          c.arrival = cycle - 20;
+          push_cut(c, 1518);
+          next_start = c.start_wide;
+        end
+        next_start += (duration * 5) / 4;
+        have_frame = 0;
+      end else if (have_frame && !(kind >= 6 && kind < 9) &&
+                   wide_of(lt_q) + 600 * NS >= next_start) begin
+        if (dep_q.size() >= CALENDAR_DEPTH) begin
+          skipped++;
+        end else begin
+          c.may_drop = !c.dep.protect;
+          c.dep.cut_through = 1'b0;
+          c.dep.start = bt_t'(next_start);
+          c.start_wide = next_start;
+          c.dep.sfd = sfd_before(700.0);
+          push(c);
+        end
+        next_start += (duration * 5) / 4;
+        have_frame = 0;
+      end
+    end
+    wait_idle();
+    if (chunk_q.size() != 0) begin
+      $error("%0d stored chunks never taken after the stall", chunk_q.size());
+      errors++;
+    end
+    $display("[%0d] stall traffic: %0d frames made, %0d refused by the full calendar, %0d tap faults",
+             cycle, made, skipped, tap_faults - faults_before);
+    $display("[%0d] stall traffic: %0d late launches, %0d late drops, %0d stomps", cycle,
+             late_launches - late_before, late_drops - drops_before, tx_stomps - stomps_before);
   endtask
 
   initial begin
@@ -617,6 +1027,8 @@ module hfg_launcher_tb;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
+
+    small_compare_test();
 
     $display("[%0d] stored frames, timed start and FCS", cycle);
     push_stored(make_frame("stored 100 bytes", 100, -1), 300.0);
@@ -762,6 +1174,41 @@ module hfg_launcher_tb;
     push_stored(c, -400.0);
     wait_idle();
 
+    // The MAC holds the first frame while LT jumps by 250 ms in steps of 10 ms, which the
+    // launcher sees as a stall of that length. Every held departure must then count as past.
+    $display("[%0d] MAC held while LT moves on by 250 ms", cycle);
+    tx_hold = 1;
+    push_stored(make_frame("long stall, frame held on TX", 100, -1), 300.0);
+    c = make_frame("long stall, protected Sync behind", 100, 0);
+    c.on_time = 0;
+    push_stored(c, 600.0);
+    c = make_frame("long stall, best effort past its guard", 100, -1);
+    c.dep.protect = 1'b0;
+    c.dropped = 1;
+    c.dep.guard_limit = bt_ahead(900.0);
+    exp_late_drops++;
+    exp_late_launches++;
+    push_stored(c, 700.0);
+    c = make_frame("long stall, best effort with no window", 100, -1);
+    c.dep.protect = 1'b0;
+    c.on_time = 0;
+    push_stored(c, 1000.0);
+    while (!tx_tvalid[P]) @(negedge clk);
+    lt_jump = 80'({48'd10_000_000, 32'd0});
+    repeat (25) @(negedge clk);
+    lt_jump = '0;
+    repeat (40) @(negedge clk);
+    tx_hold = 0;
+    wait_idle();
+
+    // A departure that waited in the calendar's queue is taken as past at once
+    $display("[%0d] departure 150 ms old when the launcher takes it", cycle);
+    c = make_frame("departure 150 ms old", 100, -1);
+    c.on_time = 0;
+    c.start_wide = wide_of(lt_q) - 72'(longint'(150_000_000) << 24);
+    push_stored(c, -150_000_000.0);
+    wait_idle();
+
     $display("[%0d] MAC backpressure", cycle);
     tx_ready_percent = 60;
     for (int i = 0; i < 6; i++) begin
@@ -813,6 +1260,8 @@ module hfg_launcher_tb;
       push_cut(c, 1518);
       wait_idle();
     end
+
+    tx_stall_test();
 
     $display("[%0d] random bookings back to back", cycle);
     begin
