@@ -112,7 +112,8 @@
 #define HFG_COUNTER_STOMP            21u
 #define HFG_COUNTER_LATE_LAUNCH      22u
 #define HFG_COUNTER_LATE_DROP        23u
-#define HFG_NUM_COUNTERS             24u
+#define HFG_COUNTER_ADMIT_DROP       24u
+#define HFG_NUM_COUNTERS             25u
 
 /* Window table staging, entry write and commit */
 #define HFG_WINDOW_PORT             0x4000u

@@ -39,9 +39,11 @@ module hfg_regs_checker
   logic [$clog2(MAX_COMMIT_WAIT+1):0] wait_count_q;
   logic                               commit_access;
 
-  // No transfer completes in reset
+  // No transfer completes in reset. From a random start state the synchronized reset can begin
+  // low without an edge, so the flops clear only at the first clock edge and the check starts
+  // once the reset has been seen.
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !apb_pready);
 
   // Master: setup is followed by access, and the access holds until ready
   a_setup_then_access :

@@ -187,12 +187,13 @@ package hfg_regs_pkg;
     COUNTER_STOMP            = 5'd21,
     COUNTER_LATE_LAUNCH      = 5'd22,
     COUNTER_LATE_DROP        = 5'd23,
-    COUNTER_PON_LATE         = 5'd24,
-    COUNTER_PON_SKIP         = 5'd25
+    COUNTER_ADMIT_DROP       = 5'd24,
+    COUNTER_PON_LATE         = 5'd25,
+    COUNTER_PON_SKIP         = 5'd26
   } counter_e;
 
   // Counters of each port, then the global PON counters
-  localparam int unsigned NUM_COUNTERS = 24;
+  localparam int unsigned NUM_COUNTERS = 25;
   localparam int unsigned NUM_GLOBAL_COUNTERS = 2;
   localparam int unsigned COUNTER_INDEX_W = 5;
 

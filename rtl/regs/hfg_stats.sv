@@ -30,6 +30,7 @@ module hfg_stats
 
   logic         [          NUM_PORTS-1:0][NUM_COUNTERS-1:0] event_valid;
   logic         [          NUM_PORTS-1:0][NUM_COUNTERS-1:0] event_valid_q;
+  logic         [          NUM_PORTS-1:0]                   runt_both_q;
   frame_len_t   [          NUM_PORTS-1:0]                   rx_bytes_q;
   frame_len_t   [          NUM_PORTS-1:0]                   tx_bytes_q;
   wide_t        [          NUM_PORTS-1:0][NUM_COUNTERS-1:0] count_base;
@@ -70,7 +71,8 @@ module hfg_stats
       event_valid[port][COUNTER_CUT_THROUGH]      = mode_stats_event[port].cut_through;
       event_valid[port][COUNTER_STORE_FORWARD]    = mode_stats_event[port].store_forward;
       event_valid[port][COUNTER_FCS_DROP]         = mode_stats_event[port].fcs_drop;
-      event_valid[port][COUNTER_RUNT_DROP]        = mode_stats_event[port].runt_drop;
+      event_valid[port][COUNTER_RUNT_DROP]        = class_stats_event[port].runt_drop ||
+                                                    mode_stats_event[port].runt_drop;
       event_valid[port][COUNTER_OVERSIZE_DROP]    = mode_stats_event[port].oversize_drop;
       event_valid[port][COUNTER_RESERVE_DROP]     = mode_stats_event[port].reserve_drop;
       event_valid[port][COUNTER_DISABLED_DROP]    = mode_stats_event[port].disabled_drop;
@@ -83,6 +85,7 @@ module hfg_stats
       event_valid[port][COUNTER_STOMP]            = launch_stats_event[port].stomp;
       event_valid[port][COUNTER_LATE_LAUNCH]      = launch_stats_event[port].late_launch;
       event_valid[port][COUNTER_LATE_DROP]        = launch_stats_event[port].late_drop;
+      event_valid[port][COUNTER_ADMIT_DROP]       = class_stats_event[port].admit_drop;
     end
   end
 
@@ -91,12 +94,14 @@ module hfg_stats
     if (!rst_n) begin
       event_valid_q  <= '0;
       global_valid_q <= '0;
+      runt_both_q    <= '0;
       rx_bytes_q     <= '0;
       tx_bytes_q     <= '0;
     end else begin
       event_valid_q  <= event_valid;
       global_valid_q <= {pon_stats_skip, pon_stats_late};
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        runt_both_q[port] <= class_stats_event[port].runt_drop && mode_stats_event[port].runt_drop;
         if (class_stats_event[port].rx_frame) begin
           rx_bytes_q[port] <= class_stats_event[port].rx_bytes;
         end
@@ -123,6 +128,22 @@ module hfg_stats
             .count_base(count_base[port][counter]),
             .count_carry(count_carry[port][counter])
         );
+      end else if (counter == COUNTER_RUNT_DROP) begin : gen_runts
+        // Count two when a runt at the header and a runt at the tail meet in one cycle
+        logic [EVENT_COUNT_W-1:0] base;
+        hfg_stats_counter #(
+            .COUNT_W (EVENT_COUNT_W),
+            .SPLIT_W (EVENT_SPLIT_W),
+            .AMOUNT_W(2)
+        ) u_counter (
+            .clk               (clk),
+            .rst_n             (rst_n),
+            .event_count_valid (event_valid_q[port][counter]),
+            .event_count_amount(runt_both_q[port] ? 2'd2 : 2'd1),
+            .count_base        (base),
+            .count_carry       (count_carry[port][counter])
+        );
+        assign count_base[port][counter] = WIDE_W'(base);
       end else begin : gen_events
         logic [EVENT_COUNT_W-1:0] base;
         hfg_stats_counter #(

@@ -18,7 +18,7 @@ module hfg_regs_tb;
 
   localparam real CLOCK_PERIOD = 2.352;
   localparam int unsigned APB_TIMEOUT = 1100;
-  localparam int unsigned NUM_PORT_COUNTERS = 24;
+  localparam int unsigned NUM_PORT_COUNTERS = 25;
   localparam int unsigned RING_DEPTH = 64;
   localparam longint NS_SECOND = 1_000_000_000;
   localparam wide_t TWO_32 = wide_t'(1) <<< 32;
@@ -523,10 +523,12 @@ module hfg_regs_tb;
       booker_event_t [NUM_PORTS-1:0] booker_next;
       launcher_event_t [NUM_PORTS-1:0] launch_next;
       logic [NUM_PORT_COUNTERS-1:0] bits;
+      logic class_runt;
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int counter = 0; counter < NUM_PORT_COUNTERS; counter++) begin
           bits[counter] = ($urandom_range(7) == 0);
         end
+        class_runt = ($urandom_range(3) == 0);
 
         // Every field of every event struct is random, and only the counted fields count
         class_next[port] =
@@ -540,6 +542,8 @@ module hfg_regs_tb;
         class_next[port].fcs_error = bits[2];
         class_next[port].lookup_miss = bits[3];
         class_next[port].flow_drop = bits[4];
+        class_next[port].runt_drop = class_runt;
+        class_next[port].admit_drop = bits[24];
         buffer_next[port].no_cell_drop = bits[5];
         buffer_next[port].overflow_drop = bits[6];
         buffer_next[port].tap_fault = bits[7];
@@ -568,6 +572,9 @@ module hfg_regs_tb;
             counter_model[port][counter]++;
           end
         end
+
+        // Runts found at the header and at the tail both count
+        counter_model[port][11] += class_runt;
       end
       class_event  <= class_next;
       buffer_event <= buffer_next;
@@ -597,6 +604,11 @@ module hfg_regs_tb;
           class_next[stream_port].rx_bytes = frame_len_t'(stream_amount);
           counter_model[stream_port][0]++;
           counter_model[stream_port][1] += longint'(stream_amount);
+        end
+        11: begin
+          class_next[stream_port].runt_drop = 1'b1;
+          mode_next[stream_port].runt_drop  = 1'b1;
+          counter_model[stream_port][11] += 2;
         end
         20: begin
           launch_next[stream_port].tx_frame = 1'b1;
@@ -893,7 +905,9 @@ module hfg_regs_tb;
       "NUM_COUNTERS": return NUM_COUNTERS;
       "COUNTER_RX_BYTES": return COUNTER_RX_BYTES;
       "COUNTER_TX_BYTES": return COUNTER_TX_BYTES;
+      "COUNTER_RUNT_DROP": return COUNTER_RUNT_DROP;
       "COUNTER_LATE_DROP": return COUNTER_LATE_DROP;
+      "COUNTER_ADMIT_DROP": return COUNTER_ADMIT_DROP;
       "WINDOW_PORT": return ADDR_WINDOW_PORT;
       "WINDOW_INDEX": return ADDR_WINDOW_INDEX;
       "WINDOW_START": return ADDR_WINDOW_START;
@@ -1041,7 +1055,9 @@ module hfg_regs_tb;
         "NUM_COUNTERS",
         "COUNTER_RX_BYTES",
         "COUNTER_TX_BYTES",
+        "COUNTER_RUNT_DROP",
         "COUNTER_LATE_DROP",
+        "COUNTER_ADMIT_DROP",
         "WINDOW_PORT",
         "WINDOW_INDEX",
         "WINDOW_START",
@@ -1296,8 +1312,8 @@ module hfg_regs_tb;
         32'h7FFC,
         port_address("PORT_CTRL", NUM_PORTS),
         counter_address(NUM_PORTS, 0, 0),
-        counter_address(0, 24, 0),
         counter_address(0, 25, 0),
+        counter_address(0, 26, 0),
         counter_address(0, 31, 1)
     };
     foreach (addresses[index]) begin
@@ -1859,6 +1875,18 @@ module hfg_regs_tb;
     @(negedge clk);
     inject_pon_skip = 1'b1;
     pon_skip_model++;
+
+    // Count a header runt and a tail runt of one port in one cycle as two
+    $display("[regs] statistics: runts at the header and at the tail, admission drops");
+    @(negedge clk);
+    inject_class[0].runt_drop = 1'b1;
+    inject_mode[0].runt_drop  = 1'b1;
+    counter_model[0][11] += 2;
+    @(negedge clk);
+    inject_class[1].runt_drop = 1'b1;
+    inject_class[NUM_PORTS-1].admit_drop = 1'b1;
+    counter_model[1][11]++;
+    counter_model[NUM_PORTS-1][24]++;
     wait_cycles(6);
     check_counters("single events");
 
@@ -1871,6 +1899,8 @@ module hfg_regs_tb;
     stream_counter = 1;
     stream_amount  = 16383;
     wait_cycles(1100);
+    stream_counter = 11;
+    wait_cycles(33_000);
     traffic_mode = 0;
     wait_cycles(6);
     check_counters("carries");
@@ -1916,7 +1946,7 @@ module hfg_regs_tb;
         if (amount > 16383) amount = 16383;
         @(negedge clk);
         #(CLOCK_PERIOD / 4.0);
-        inject_class[NUM_PORTS-1] = '{1'b1, frame_len_t'(amount), 1'b0, 1'b0, 1'b0};
+        inject_class[NUM_PORTS-1] = '{rx_frame: 1'b1, rx_bytes: frame_len_t'(amount), default: 1'b0};
         counter_model[NUM_PORTS-1][0]++;
         counter_model[NUM_PORTS-1][1] += amount;
       end
@@ -1934,7 +1964,7 @@ module hfg_regs_tb;
           // The event must reach the counter as the read samples it, three cycles after setup
           @(negedge clk);
           #(CLOCK_PERIOD / 4.0);
-          inject_class[NUM_PORTS-1] = '{1'b1, frame_len_t'(1), 1'b0, 1'b0, 1'b0};
+          inject_class[NUM_PORTS-1] = '{rx_frame: 1'b1, rx_bytes: frame_len_t'(1), default: 1'b0};
           counter_model[NUM_PORTS-1][0]++;
           counter_model[NUM_PORTS-1][1] += 1;
         end
