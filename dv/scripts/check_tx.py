@@ -8,6 +8,9 @@ import struct
 import sys
 import zlib
 
+from scapy.contrib.ptp_v2 import PTP
+from scapy.layers.l2 import Ether
+
 import hfg_frames
 
 TS_WRAP = 1 << 32
@@ -36,6 +39,30 @@ def exact_residence(record):
     sfd = fractions.Fraction(record["sfd_ns"]) + fractions.Fraction(record["sfd_frac"], 1 << 16)
     latencies = fractions.Fraction(record["egress_latency"] + record["ingress_latency"], 1 << 16)
     return (launch + latencies - sfd) % TS_WRAP
+
+
+def ptp_fields(data):
+    """PTP header and body fields of a frame as Scapy decodes them, without the FCS."""
+    packet = Ether(data[:-4])
+    if PTP not in packet:
+        return None
+    message = packet[PTP]
+    return {name: message.getfieldval(name) for name in (field.name for field in message.fields_desc)}
+
+
+def check_ptp(sent, seen):
+    """Faults of the PTP fields other than the correctionField."""
+    before = ptp_fields(sent)
+    after = ptp_fields(seen)
+    if before is None:
+        return []
+    if after is None:
+        return ["the PTP message did not decode on TX"]
+    faults = []
+    for name, value in before.items():
+        if name != "correctionField" and after.get(name) != value:
+            faults.append("PTP %s is %r, expected %r" % (name, after.get(name), value))
+    return faults
 
 
 def check(record):
@@ -74,6 +101,7 @@ def check(record):
                 > fractions.Fraction(1, 1 << 16):
             faults.append("correction more than 2^-16 ns from the exact residence")
         changed = range(offset, offset + 8)
+        faults.extend(check_ptp(sent, seen))
     for index in range(expected_length - 4):
         if index in changed:
             continue

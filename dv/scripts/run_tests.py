@@ -38,9 +38,12 @@ def read_tests(path):
             sys.exit(f"{path}:{number}: seed must be a positive integer")
         options = {}
         rest = fields[5:]
-        while rest and "=" in rest[0] and rest[0].split("=", 1)[0] in ("random_init", "check"):
+        while rest and "=" in rest[0] and rest[0].split("=", 1)[0] in ("random_init", "check",
+                                                                      "build"):
             key, value = rest.pop(0).split("=", 1)
             options[key] = value
+        if options.get("build", "large") not in ("large", "small", "formal"):
+            sys.exit(f"{path}:{number}: unknown build {options['build']}")
         tests[name] = {
             "filelist": filelist,
             "top": top,
@@ -48,6 +51,7 @@ def read_tests(path):
             "seed": seed,
             "random_init": options.get("random_init", ""),
             "check": options.get("check", ""),
+            "build": options.get("build", ""),
             "prepare": rest,
         }
     return tests
@@ -97,8 +101,9 @@ def run_test(name, test, args):
         if code != 0:
             return "NOBUILD", f"input script failed, see {directory}/prepare.log"
 
-    # Build and run
-    filelist = test["filelist"].replace("{build}", args.build)
+    # Build and run, in the row's own build where it names one
+    build = test["build"] or args.build
+    filelist = test["filelist"].replace("{build}", build)
     plusargs = [arg.replace("{dir}", str(directory)) for arg in test["plusargs"]]
     command = ["tools/sim.sh", args.simulator, str(directory), filelist, test["top"],
                test["seed"], *plusargs]

@@ -2,10 +2,14 @@
 
 class tb_apb;
   virtual tb_apb_if vif;
+  virtual tb_sys_if sys;
   int timeout_cycles = 2000;
   int accesses = 0;
   bit last_slverr;
   bit quiet_errors = 0;
+
+  // Cycle of the last PREADY, when the clock counter is known
+  longint ready_cycle = -1;
 
   function new(virtual tb_apb_if vif);
     this.vif = vif;
@@ -45,6 +49,7 @@ class tb_apb;
     end while (vif.pready !== 1'b1);
     rdata = vif.prdata;
     slverr = vif.pslverr;
+    if (sys != null) ready_cycle = sys.cycle;
     last_slverr = slverr;
     accesses++;
     idle();

@@ -20,6 +20,8 @@ typedef enum int {
   DROP_QUEUE_FULL,
   DROP_NO_GAP,
   DROP_CT_BAD_TAIL,
+  DROP_ADMIT,
+  DROP_LATE,
   DROP_RESET,
   DROP_REASONS
 } tb_drop_e;

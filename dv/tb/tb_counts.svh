@@ -25,6 +25,7 @@ typedef enum int {
   COUNT_STOMP,
   COUNT_LATE_LAUNCH,
   COUNT_LATE_DROP,
+  COUNT_ADMIT_DROP,
   COUNTERS
 } tb_counter_e;
 
@@ -74,7 +75,20 @@ class tb_counts;
           way.add(COUNT_STORE_FORWARD, frame.ingress);
           way.add(COUNT_QUEUE_FULL_DROP, frame.egress);
         end
-        DROP_NO_GAP: way.add(COUNT_NO_GAP_DROP, frame.egress);
+        DROP_NO_GAP: begin
+          way.add(COUNT_STORE_FORWARD, frame.ingress);
+          way.add(COUNT_NO_GAP_DROP, frame.egress);
+        end
+        DROP_ADMIT: way.add(COUNT_ADMIT_DROP, frame.ingress);
+        DROP_LATE: begin
+          tb_scenario late = new();
+          way.add(COUNT_STORE_FORWARD, frame.ingress);
+          way.add(COUNT_LATE_DROP, frame.egress);
+          late.add(COUNT_STORE_FORWARD, frame.ingress);
+          late.add(COUNT_LATE_DROP, frame.egress);
+          late.add(COUNT_LATE_LAUNCH, frame.egress);
+          list.push_back(late);
+        end
         DROP_CT_BAD_TAIL: begin
           way.add(COUNT_CUT_THROUGH, frame.ingress);
           way.add(COUNT_CT_BAD_TAIL_DROP, frame.ingress);
@@ -119,10 +133,13 @@ class tb_counts;
           if (ways.size() != 0 && most != 0) add(tb_counter_e'(c), p, least, most);
         end
     end
+    foreach (model.commits_refused[p])
+      add(COUNT_COMMIT_REFUSED, p, model.commits_refused[p], model.commits_refused[p]);
     foreach (scoreboard.tx_frames_epoch[p]) begin
       add(COUNT_TX_FRAMES, p, scoreboard.tx_frames_epoch[p], scoreboard.tx_frames_epoch[p]);
       add(COUNT_TX_BYTES, p, scoreboard.tx_bytes_epoch[p], scoreboard.tx_bytes_epoch[p]);
       add(COUNT_STOMP, p, scoreboard.stomps_epoch[p], scoreboard.stomps_epoch[p]);
+      add(COUNT_LATE_LAUNCH, p, scoreboard.late_low[p], scoreboard.late_high[p]);
       if (scoreboard.allow_tap_faults) add(COUNT_TAP_FAULT, p, 0, 1 << 30);
     end
   endfunction

@@ -1,5 +1,131 @@
 // Testbench environment
 
+// PON upstream frames and grant requests around the OLT model
+class tb_olt;
+  tb_model     model;
+  tb_time      time_model;
+  bit          enabled = 0;
+
+  // Backpressure that the top applies to the OLT model
+  int unsigned ready_percent = 100;
+  bit          hold = 0;
+  tb_time_t    hold_lt;
+
+  // Frames for the OLT model, and frames it holds, per allocation ID in order
+  tb_frame     outbox[$];
+  int unsigned outbox_alloc[$];
+  tb_frame     waiting[int unsigned][$];
+  tb_frame     current;
+  int          beat;
+  int          frames_received = 0;
+
+  // Grant requests accepted, with their cycle
+  grant_req_t  accepted[$];
+  longint      accepted_cycle[$];
+  int          presented = 0;
+  bit          prior_valid = 0;
+  bit          prior_ready = 0;
+  grant_req_t  prior_request;
+
+  function new(tb_model model, tb_time time_model);
+    this.model = model;
+    this.time_model = time_model;
+  endfunction
+
+  // Queue an upstream frame for the next burst of its allocation ID
+  function void send(int unsigned alloc_id, tb_frame frame);
+    frame.ingress = PON_PORT;
+    frame.start_at = 0;
+    model.register(frame);
+    outbox.push_back(frame);
+    outbox_alloc.push_back(alloc_id);
+    waiting[alloc_id].push_back(frame);
+  endfunction
+
+  function int frames_waiting();
+    int count = outbox.size();
+    foreach (waiting[id]) count += waiting[id].size();
+    return count + (current != null);
+  endfunction
+
+  // A reset loses the frame on RX and the bursts the OLT model held
+  function void reset();
+    if (current != null) begin
+      current.aborted = 1;
+      model.rx_aborted(current);
+      current = null;
+    end
+    prior_valid = 0;
+  endfunction
+
+  // One RX beat accepted on the PON port; the OLT model sends an ID's frames in order
+  function void rx_beat(longint cycle, int unsigned alloc_id, bit [BEAT_W-1:0] data,
+                        bit [KEEP_W-1:0] keep, bit last, ts_t sfd);
+    if (current == null) begin
+      if (!waiting.exists(alloc_id) || waiting[alloc_id].size() == 0) begin
+        tb_log::error($sformatf("olt: frame of allocation ID %0d on PON RX in cycle %0d, none queued",
+                                alloc_id, cycle));
+        return;
+      end
+      current = waiting[alloc_id].pop_front();
+      beat = 0;
+      current.first_cycle = cycle;
+      current.arrival_lt = time_model.lt(cycle);
+      current.sfd = sfd;
+      current.started = 1;
+      model.rx_first(current);
+    end
+
+    // Compare the bytes with the frame queued
+    for (int lane = 0; lane < KEEP_W; lane++)
+      if (keep[lane] && (8 * beat + lane >= current.length() ||
+                         data[8*lane+:8] != current.data[8*beat+lane])) begin
+        tb_log::error($sformatf("olt: %s beat %0d lane %0d differs on PON RX", current.describe(),
+                                beat, lane));
+        break;
+      end
+    beat++;
+    if (last) begin
+      if (8 * beat < current.length() || 8 * (beat - 1) >= current.length())
+        tb_log::error($sformatf("olt: %s ended after %0d beats", current.describe(), beat));
+      current.last_cycle = cycle;
+      current.tail_lt = time_model.lt(cycle);
+      current.done = 1;
+      frames_received++;
+      model.rx_tail(current);
+      current = null;
+    end
+  endfunction
+
+  // Request interface rules, once per cycle out of reset
+  function void request_cycle(longint cycle, bit valid, bit ready, grant_req_t request);
+    bit [TS_NS_W-1:0] now_ns = TS_NS_W'(time_model.lt(cycle) >> TB_TIME_FRAC);
+    bit [TS_NS_W-1:0] reached;
+    if (prior_valid && !prior_ready) begin
+      reached = now_ns - prior_request.start.ns;
+      if (valid && request != prior_request)
+        tb_log::error($sformatf("olt: grant request changed while stalled in cycle %0d", cycle));
+      if (!valid && reached[TS_NS_W-1])
+        tb_log::error($sformatf("olt: grant request withdrawn in cycle %0d before its start %0d ns",
+                                cycle, prior_request.start.ns));
+    end
+    if (valid) begin
+      reached = now_ns - request.start.ns;
+      presented++;
+      if (!reached[TS_NS_W-1])
+        tb_log::error($sformatf("olt: grant request for %0d ns presented in cycle %0d at %0d ns",
+                                request.start.ns, cycle, now_ns));
+    end
+    if (valid && ready) begin
+      accepted.push_back(request);
+      accepted_cycle.push_back(cycle);
+    end
+    prior_valid = valid;
+    prior_ready = ready;
+    prior_request = request;
+  endfunction
+endclass
+
 class tb_env;
   virtual tb_sys_if sys;
   tb_time           time_model;
@@ -11,6 +137,7 @@ class tb_env;
   tb_apb            apb;
   tb_regs           regs;
   tb_library        catalog;
+  tb_olt            olt;
   string            run_dir = ".";
   longint           max_cycles = 2_000_000;
   bit               started = 0;
@@ -25,6 +152,9 @@ class tb_env;
     scoreboard = new(model, time_model);
     model.scoreboard = scoreboard;
     apb = new(apb_vif);
+    apb.sys = sys;
+    olt = new(model, time_model);
+    olt.enabled = $test$plusargs("PON_OLT");
     regs = new(apb, cfg);
     catalog = new();
     if (!$value$plusargs("RUN_DIR=%s", run_dir)) run_dir = ".";
@@ -88,6 +218,7 @@ class tb_env;
     model.reset();
     scoreboard.reset();
     regs.reset();
+    olt.reset();
   endtask
 
   task release_reset();
@@ -159,6 +290,13 @@ class tb_env;
     longint waited = 0;
     int last_captured = -1;
     foreach (rx[p]) while (rx[p].busy()) @(posedge sys.clk);
+    while (olt.enabled && olt.frames_waiting() != 0 && waited < limit) begin
+      @(posedge sys.clk);
+      waited++;
+    end
+    if (olt.enabled && olt.frames_waiting() != 0)
+      tb_log::error($sformatf("olt: %0d upstream frames never sent", olt.frames_waiting()));
+    waited = 0;
     while (quiet < quiet_cycles && waited < limit) begin
       @(posedge sys.clk);
       waited++;

@@ -74,6 +74,7 @@ class tb_frame;
   tb_time_t           tx_present_lt;
   tb_time_t           booking_end;
   bit                 booked;
+  bit                 late;
 
   function new(string name = "frame");
     this.name = name;

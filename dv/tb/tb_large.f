@@ -2,6 +2,7 @@
 -f rtl/hfg_large.f
 -f dv/checkers.f
 +incdir+dv/tb
+dv/models/hfg_olt_model.sv
 dv/tb/tb_if.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv

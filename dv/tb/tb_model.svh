@@ -7,6 +7,63 @@ class tb_flow_queue;
   int      count = 0;
 endclass
 
+// One window table as the calendar holds it after a commit
+class tb_window_table;
+  tb_time_t base;
+  longint   cycle_ns;
+  int       count;
+  longint   start_ns[$];
+  longint   stop_ns[$];
+
+  // Cycle from which the calendar has the commit
+  longint   commit_cycle;
+
+  function void add(longint start_ns, longint stop_ns);
+    this.start_ns.push_back(start_ns);
+    this.stop_ns.push_back(stop_ns);
+    count = this.start_ns.size();
+  endfunction
+
+  // Whether the entries keep the order, cycle time and spacing rules
+  function string fault();
+    if (count != 0 && cycle_ns == 0) return "zero cycle time";
+    if (cycle_ns >= (longint'(1) << 25)) return "cycle time of 2^25 ns or more";
+    for (int i = 0; i < count; i++) begin
+      if (start_ns[i] >= stop_ns[i]) return $sformatf("entry %0d empty or reversed", i);
+      if (stop_ns[i] > cycle_ns) return $sformatf("entry %0d past the cycle time", i);
+      if (i > 0 && start_ns[i] < stop_ns[i-1])
+        return $sformatf("entry %0d overlaps or precedes entry %0d", i, i - 1);
+    end
+    return "";
+  endfunction
+
+  // First window of this table that ends after t and starts before limit
+  function bit first_after(tb_time_t t, tb_time_t limit, output tb_time_t a, output tb_time_t b);
+    tb_time_t cycle = tb_time_t'(cycle_ns) << TB_TIME_FRAC;
+    longint first_repeat = 0;
+    a = 0;
+    b = 0;
+    if (count == 0 || cycle_ns == 0) return 0;
+    if (t > base + cycle) first_repeat = longint'((t - base) / cycle) - 1;
+    for (longint k = first_repeat; k <= first_repeat + 2; k++)
+      for (int i = 0; i < count; i++) begin
+        tb_time_t at = base + tb_time_t'(k) * cycle;
+        a = at + (tb_time_t'(start_ns[i]) << TB_TIME_FRAC);
+        b = at + (tb_time_t'(stop_ns[i]) << TB_TIME_FRAC);
+        if (a >= limit) return 0;
+        if (b > t) return 1;
+      end
+    return 0;
+  endfunction
+endclass
+
+// Outcome of a window commit
+typedef enum int {
+  COMMIT_TAKEN,
+  COMMIT_REFUSED,
+  COMMIT_EITHER
+} tb_commit_e;
+
 class tb_model;
   tb_cfg        cfg;
   tb_scoreboard scoreboard;
@@ -23,8 +80,25 @@ class tb_model;
   bit         cells_low = 0;
   bit         allow_resource_drops = 0;
 
+  // Egress ports whose queues may fill (a stalled MAC), protected frames included
+  bit         queue_full_ok[NUM_PORTS];
+
+  // Cycles from a last beat to the tail outcome that frees its admission slot, at most
+  int         admit_slack = 2 * NUM_PORTS + 24;
+  int         admit_limit = 8;
+
   // A bad tail this many cycles before the launch drops the frame, one at or after it stomps
   int         bad_tail_margin = 4;
+
+  // Accepted window tables of each port in commit order, and refused commits
+  tb_window_table schedule[NUM_PORTS][$];
+  int         commits_refused[NUM_PORTS];
+
+  // Cycles in which every commit reached a calendar, taken or not
+  longint     commit_cycles[NUM_PORTS][$];
+
+  // Cycles that protected requests and a step in progress can add to a held request's decision
+  int         retry_slack = 8;
 
   function new(tb_cfg cfg, tb_time time_model);
     this.cfg = cfg;
@@ -83,6 +157,10 @@ class tb_model;
     frame.ct_offer = 0;
     frame.ct_expect = CT_NEVER;
     frame.sf_drop = DROP_NONE;
+    if (!frame.key_complete) begin
+      frame.may = drop_bit(DROP_RUNT);
+      return;
+    end
     if (!frame.hit) begin
       frame.may = drop_bit(DROP_LOOKUP_MISS);
       return;
@@ -108,6 +186,11 @@ class tb_model;
         drop_bit(frame.sf_drop);
     if (allow_resource_drops)
       frame.may |= drop_bit(DROP_NO_CELL) | drop_bit(DROP_OVERFLOW) | drop_bit(DROP_QUEUE_FULL);
+    if (queue_full_ok[frame.egress]) frame.may |= drop_bit(DROP_QUEUE_FULL);
+
+    // A stalled MAC can push a best-effort launch past its guard limit
+    if (queue_full_ok[frame.egress] && !frame.protect && has_windows(frame.egress, frame.first_cycle))
+      frame.may |= drop_bit(DROP_LATE);
 
     // Cut-through outcome, refined at the tail
     frame.ct_offer = frame.mode == FWD_CUT_THROUGH && cfg.class_cut_through[frame.traffic_class] &&
@@ -119,11 +202,31 @@ class tb_model;
     else frame.may |= tb_outcomes_t'(1) << MAY_CT;
   endfunction
 
-  // First beat accepted
+  // Frames of an ingress that can still hold an admission slot when a frame starts
+  tb_frame    recent[NUM_PORTS][$];
+
+  function int in_flight(tb_frame frame);
+    int count = 0;
+    tb_frame kept[$];
+    foreach (recent[frame.ingress][i]) begin
+      tb_frame other = recent[frame.ingress][i];
+      if (other.epoch != epoch || other.aborted) continue;
+      if (other.done && other.last_cycle + (other.key_complete ? admit_slack : 2) < frame.first_cycle)
+        continue;
+      kept.push_back(other);
+      if (other.may != drop_bit(DROP_ADMIT)) count++;
+    end
+    recent[frame.ingress] = kept;
+    return count;
+  endfunction
+
+  // Classify at the first beat, and allow an admission drop when eight frames may be in flight
   function void rx_first(tb_frame frame);
     frame.epoch = epoch;
     classify(frame);
     predict(frame);
+    if (in_flight(frame) >= admit_limit) frame.may |= drop_bit(DROP_ADMIT);
+    recent[frame.ingress].push_back(frame);
     if (frame.flow >= 0) begin
       int key = frame.ingress * NUM_FLOWS + frame.flow;
       if (!flows.exists(key)) flows[key] = new();
@@ -133,9 +236,17 @@ class tb_model;
     end
   endfunction
 
-  // Last beat accepted: a bad tail before the launch drops, after it stomps
+  // Refine the outcome at the last beat. A best-effort frame that fits no gap is dropped, and a
+  // cut-through frame with a bad tail is dropped before its launch or stomped after it.
   function void rx_tail(tb_frame frame);
     longint launch;
+    if (frame.hit && !frame.protect && frame.sf_drop == DROP_NONE && frame.may[MAY_SF] &&
+        has_windows(frame.egress, frame.last_cycle)) begin
+      int verdict = fits_some_gap(frame.egress, cfg.duration(frame.egress, frame.length()),
+                                  frame.last_cycle, frame.tail_lt);
+      if (verdict != 1) frame.may |= drop_bit(DROP_NO_GAP);
+      if (verdict == 0) frame.may &= ~(tb_outcomes_t'(1) << MAY_SF);
+    end
     if (!frame.ct_offer || !frame.fcs_error) return;
     launch = departure_cycle(frame);
     if (frame.last_cycle <= launch - bad_tail_margin)
@@ -150,6 +261,142 @@ class tb_model;
     frame.may = drop_bit(DROP_RESET);
   endfunction
 
+  // Windows of a port in force for a decision in cycle as_of
+  function bit has_windows(int port, longint as_of);
+    tb_window_table last = null;
+    foreach (schedule[port][j]) if (schedule[port][j].commit_cycle <= as_of) last = schedule[port][j];
+    return last != null && (last.count != 0 || schedule[port].size() > 1);
+  endfunction
+
+  // First window of the merged sequence that ends after t. Each table keeps only the windows that
+  // start before the base of every later table.
+  function bit first_window(int port, tb_time_t t, longint as_of, output tb_time_t a,
+                           output tb_time_t b);
+    tb_window_table pieces[$];
+    a = 0;
+    b = 0;
+    foreach (schedule[port][j]) if (schedule[port][j].commit_cycle <= as_of) pieces.push_back(schedule[port][j]);
+    foreach (pieces[j]) begin
+      tb_time_t limit = '1;
+      for (int m = j + 1; m < pieces.size(); m++) if (pieces[m].base < limit) limit = pieces[m].base;
+      if (pieces[j].first_after(t, limit, a, b)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Longest cycle time of the last two tables, as a pending switch uses
+  function tb_time_t schedule_cycle(int port, longint as_of);
+    tb_time_t longest = 0;
+    int seen = 0;
+    for (int j = schedule[port].size() - 1; j >= 0 && seen < 2; j--)
+      if (schedule[port][j].commit_cycle <= as_of) begin
+        if ((tb_time_t'(schedule[port][j].cycle_ns) << TB_TIME_FRAC) > longest)
+          longest = tb_time_t'(schedule[port][j].cycle_ns) << TB_TIME_FRAC;
+        seen++;
+      end
+    return longest;
+  endfunction
+
+  // Guard band plus one period
+  function tb_time_t guard();
+    return tb_time::from_latency(cfg.guard_band) + time_model.period_bt();
+  endfunction
+
+  // Best-effort window test of a booking [start, finish)
+  function bit window_pass(int port, tb_time_t start, tb_time_t finish, longint as_of,
+                           output tb_time_t a, output tb_time_t b);
+    if (!first_window(port, start, as_of, a, b)) return 1;
+    return finish + guard() <= a;
+  endfunction
+
+  // Whether a frame on the wire over [from, to) stays out of every guarded window
+  function bit outside_windows(int port, tb_time_t from, tb_time_t to, longint as_of,
+                               output tb_time_t a, output tb_time_t b);
+    if (!first_window(port, from, as_of, a, b)) return 1;
+    return to + tb_time::from_latency(cfg.guard_band) <= a;
+  endfunction
+
+  // First cycle in which LT plus three increments reaches the end b of a holding window
+  function longint retry_cycle(tb_time_t b, longint from);
+    longint c = from;
+    while (time_model.lt(c) + 3 * time_model.period() < b) c++;
+    return c;
+  endfunction
+
+  // Whether a best-effort booking of a duration fits a gap in one schedule cycle. The result is 1
+  // when it fits, 0 when it never does and -1 when the retry timing decides.
+  function int fits_some_gap(int port, tb_time_t duration, longint as_of, tb_time_t from);
+    tb_time_t cycle = schedule_cycle(port, as_of);
+    tb_time_t t = from;
+    tb_time_t a;
+    tb_time_t b;
+    tb_time_t min_latency = tb_time::from_latency(cfg.min_latency);
+    tb_time_t early = min_latency;
+    tb_time_t late = min_latency + tb_time_t'(retry_slack + 3) * time_model.period();
+    int verdict = 0;
+    if (!first_window(port, t, as_of, a, b)) return 1;
+
+    // The gap ahead of the first window helps only if the frame gets there first
+    if (from + tb_time::from_latency(cfg.sf_latency) + duration + guard() <= a) verdict = -1;
+    while (t <= from + 2 * cycle + TB_NS) begin
+      tb_time_t next_a;
+      tb_time_t next_b;
+      if (!first_window(port, b, as_of, next_a, next_b)) return 1;
+      if (b + late + duration + guard() <= next_a) return 1;
+      if (b + early + duration + guard() <= next_a) verdict = -1;
+      t = b;
+      a = next_a;
+      b = next_b;
+    end
+    return verdict;
+  endfunction
+
+  // Bounds of a port's next-free time in a cycle, from the store-and-forward frames whose tails
+  // have been seen. The low bound takes only frames certainly booked, each at its earliest start.
+  function void booked_until(int port, longint cycle, int slack, output tb_time_t low,
+                             output tb_time_t high);
+    tb_time_t sf_latency = tb_time::from_latency(cfg.sf_latency);
+    tb_time_t min_latency = tb_time::from_latency(cfg.min_latency);
+    low = 0;
+    high = 0;
+    foreach (frames[i]) begin
+      tb_frame frame = frames[i];
+      tb_time_t earliest;
+      tb_time_t now_high;
+      if (frame.epoch != epoch || !frame.done || !frame.hit || frame.egress != port ||
+          frame.last_cycle > cycle || !frame.may[MAY_SF])
+        continue;
+      earliest = tb_time::floor_bt(frame.tail_lt) + sf_latency;
+      now_high = time_model.lt(frame.last_cycle + slack) + min_latency;
+      if (frame.last_cycle + slack <= cycle) begin
+        if (earliest > low) low = earliest;
+        low += cfg.duration(port, frame.length());
+      end
+      if (earliest > high) high = earliest;
+      if (now_high > high) high = now_high;
+      high += cfg.duration(port, frame.length()) + time_model.period_bt() +
+              tb_time::from_latency(cfg.ptp_margin);
+    end
+    if (time_model.lt(cycle) > low) low = time_model.lt(cycle);
+    if (time_model.lt(cycle) > high) high = time_model.lt(cycle);
+  endfunction
+
+  // Decide a commit by the refusal rules and switch to the merged sequence
+  function tb_commit_e commit(int port, tb_window_table admin, tb_time_t next_free_low,
+                              tb_time_t next_free_high);
+    tb_commit_e outcome = COMMIT_TAKEN;
+    commit_cycles[port].push_back(admin.commit_cycle);
+    if (admin.fault() != "") outcome = COMMIT_REFUSED;
+    else if (admin.count != 0) begin
+      tb_time_t first = admin.base + (tb_time_t'(admin.start_ns[0]) << TB_TIME_FRAC);
+      if (first < next_free_low + guard()) outcome = COMMIT_REFUSED;
+      else if (first < next_free_high + guard()) outcome = COMMIT_EITHER;
+    end
+    if (outcome == COMMIT_REFUSED) commits_refused[port]++;
+    if (outcome == COMMIT_TAKEN) schedule[port].push_back(admin);
+    return outcome;
+  endfunction
+
   // Reset: every frame not yet out is lost
   function void reset();
     foreach (frames[i])
@@ -158,6 +405,12 @@ class tb_model;
         frames[i].ct_expect = CT_EITHER;
       end
     flows.delete();
+    foreach (schedule[p]) begin
+      schedule[p].delete();
+      commit_cycles[p].delete();
+      recent[p].delete();
+      commits_refused[p] = 0;
+    end
     epoch++;
   endfunction
 

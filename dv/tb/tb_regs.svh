@@ -17,6 +17,11 @@ class tb_regs;
   localparam bit [15:0] TIME_INCR_FRAC = 16'h0100;
   localparam bit [15:0] TIME_INCR_NS = 16'h0104;
   localparam bit [15:0] TIME_FREQ = 16'h0108;
+  localparam bit [15:0] TIME_STATUS = 16'h010C;
+  localparam bit [15:0] TIME_INCR_EFF_LO = 16'h0110;
+  localparam bit [15:0] TIME_INCR_EFF_HI = 16'h0114;
+  localparam bit [15:0] TIME_COMMAND = 16'h0118;
+  localparam bit [15:0] SNAP_TOD_FRAC = 16'h0140;
 
   // Ports
   localparam bit [15:0] PORT_BASE = 16'h0200;
@@ -26,6 +31,8 @@ class tb_regs;
   localparam bit [15:0] PORT_BYTE_TIME_HI = 16'h08;
   localparam bit [15:0] PORT_INGRESS_LATENCY = 16'h0C;
   localparam bit [15:0] PORT_EGRESS_LATENCY = 16'h10;
+  localparam bit [15:0] PORT_SCALED_LO = 16'h14;
+  localparam bit [15:0] PORT_SCALED_HI = 16'h18;
 
   // Flow table staging
   localparam bit [15:0] FLOW_INDEX = 16'h0400;
@@ -38,9 +45,26 @@ class tb_regs;
 
   // Statistics
   localparam bit [15:0] FREE_CELLS = 16'h0800;
+  localparam bit [15:0] PON_LATE_LO = 16'h0810;
+  localparam bit [15:0] PON_SKIP_LO = 16'h0818;
   localparam bit [15:0] COUNTER_BASE = 16'h1000;
   localparam bit [15:0] COUNTER_PORT_STRIDE = 16'h0100;
   localparam bit [15:0] COUNTER_STRIDE = 16'h0008;
+
+  // PON patterns
+  localparam bit [15:0] PON_LEAD = 16'h8000;
+  localparam bit [15:0] PON_STATUS = 16'h8004;
+  localparam bit [15:0] PON_INDEX = 16'h8008;
+  localparam bit [15:0] PON_CTRL = 16'h800C;
+  localparam bit [15:0] PON_PERIOD_FRAC = 16'h8010;
+  localparam bit [15:0] PON_PERIOD_NS = 16'h8014;
+  localparam bit [15:0] PON_OFFSET = 16'h8018;
+  localparam bit [15:0] PON_BYTES = 16'h801C;
+  localparam bit [15:0] PON_BASE_FRAC = 16'h8020;
+  localparam bit [15:0] PON_BASE_NS = 16'h8024;
+  localparam bit [15:0] PON_BASE_SEC_LO = 16'h8028;
+  localparam bit [15:0] PON_BASE_SEC_HI = 16'h802C;
+  localparam bit [15:0] PON_COMMIT = 16'h8030;
 
   // Values
   localparam bit [31:0] ID_VALUE = 32'h4846_4757;
@@ -59,7 +83,12 @@ class tb_regs;
 
   // One flow entry through the staging registers; commits are at least 8 cycles apart
   task write_flow(int index);
-    tb_flow_cfg entry = cfg.flow[index];
+    write_flow_entry(index, cfg.flow[index]);
+    repeat (8) @(posedge apb.vif.clk);
+  endtask
+
+  // The same from an entry that the model does not hold yet
+  task write_flow_entry(int index, tb_flow_cfg entry);
     apb.write(FLOW_INDEX, index);
     apb.write(FLOW_DA_LO, entry.da[31:0]);
     apb.write(FLOW_DA_HI, {16'h0, entry.da[47:32]});
@@ -68,7 +97,6 @@ class tb_regs;
     apb.write(FLOW_ACTION, {2'b00, entry.max_len[13:0], 5'h0, entry.traffic_class[2:0], 2'b00,
                             entry.mode, 3'b000, entry.valid});
     apb.write(FLOW_COMMIT, 32'h1);
-    repeat (8) @(posedge apb.vif.clk);
   endtask
 
   task write_classes();
@@ -122,6 +150,87 @@ class tb_regs;
     apb.read(address, low);
     apb.read(address + 16'h4, high);
     value = longint'({high, low});
+  endtask
+
+  // Frequency word, then wait until the block has recomputed the increment and byte times
+  longint frequency_ready_cycle;
+
+  task write_frequency(bit signed [31:0] value);
+    bit [31:0] status;
+    int polls = 0;
+    cfg.freq_word = value;
+    apb.write(TIME_FREQ, value);
+    frequency_ready_cycle = apb.ready_cycle;
+    do begin
+      apb.read(TIME_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 200);
+    if (status[0]) tb_log::error("regs: TIME_STATUS.UPDATE_BUSY still set 200 reads after a TIME_FREQ write");
+  endtask
+
+  // Effective increment and scaled byte times against the model's arithmetic
+  task check_time_results();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [63:0] expected = cfg.effective_incr();
+    apb.read(TIME_INCR_EFF_LO, low);
+    apb.read(TIME_INCR_EFF_HI, high);
+    if ({high[11:0], low} != expected[43:0])
+      tb_log::error($sformatf("regs: TIME_INCR_EFF %03h_%08h, expected %011h", high[11:0], low,
+                              expected[43:0]));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [15:0] base = PORT_BASE + 16'(p) * PORT_STRIDE;
+      bit [39:0] scaled = cfg.scaled_byte_time(p);
+      apb.read(base + PORT_SCALED_LO, low);
+      apb.read(base + PORT_SCALED_HI, high);
+      if ({high[7:0], low} != scaled)
+        tb_log::error($sformatf("regs: PORT_SCALED(%0d) %02h_%08h, expected %010h", p, high[7:0],
+                                low, scaled));
+    end
+  endtask
+
+  // A PON pattern through the staging registers; the base time is ToD in ns at 2^-32 ns
+  task write_pon_pattern(int index, bit enable, bit [15:0] alloc_id, bit [63:0] period,
+                         bit [31:0] offset, bit [23:0] bytes, bit [95:0] base);
+    bit [63:0] base_ns = base[95:32];
+    apb.write(PON_INDEX, index);
+    apb.write(PON_CTRL, {alloc_id, 15'h0, enable});
+    apb.write(PON_PERIOD_FRAC, period[31:0]);
+    apb.write(PON_PERIOD_NS, period[63:32]);
+    apb.write(PON_OFFSET, offset);
+    apb.write(PON_BYTES, {8'h0, bytes});
+    apb.write(PON_BASE_FRAC, base[31:0]);
+    apb.write(PON_BASE_NS, 32'(base_ns % 64'd1_000_000_000));
+    apb.write(PON_BASE_SEC_LO, 32'(base_ns / 64'd1_000_000_000));
+    apb.write(PON_BASE_SEC_HI, 32'h0);
+    apb.write(PON_COMMIT, 32'h1);
+  endtask
+
+  task write_pon_lead(int unsigned lead_ns);
+    apb.write(PON_LEAD, lead_ns);
+  endtask
+
+  // The scheduler has applied or refused the last commit
+  task wait_pon_idle();
+    bit [31:0] status;
+    int polls = 0;
+    do begin
+      apb.read(PON_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 100);
+    if (status[0]) tb_log::error("regs: PON_STATUS commit busy 100 reads after a commit");
+  endtask
+
+  // The global PON counters, low word first
+  task read_pon_counts(output longint late, output longint skipped);
+    bit [31:0] low;
+    bit [31:0] high;
+    apb.read(PON_LATE_LO, low);
+    apb.read(PON_LATE_LO + 16'h4, high);
+    late = longint'({high, low});
+    apb.read(PON_SKIP_LO, low);
+    apb.read(PON_SKIP_LO + 16'h4, high);
+    skipped = longint'({high, low});
   endtask
 
   // Every counter of every port, then the free cells and the sticky errors

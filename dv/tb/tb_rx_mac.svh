@@ -19,6 +19,12 @@ class tb_rx_mac;
   // Hold a beat until rx_tready (only for the first access after reset)
   bit       hold_for_ready = 0;
 
+  // Keep sending a frame cut by reset, so its remaining beats arrive as a new frame
+  bit       continue_through_reset = 0;
+
+  // Frames sent one beat per cycle, back to back, by tag
+  bit       burst_tags[int unsigned];
+
   tb_frame  queue[$];
   tb_frame  current;
   int       beat;
@@ -42,6 +48,16 @@ class tb_rx_mac;
   function void send(tb_frame frame);
     frame.ingress = port;
     queue.push_back(frame);
+  endfunction
+
+  // Send a frame at one beat per cycle, right after the one before it
+  function void send_burst(tb_frame frame);
+    burst_tags[frame.tag] = 1;
+    send(frame);
+  endfunction
+
+  function bit burst(tb_frame frame);
+    return frame != null && burst_tags.exists(frame.tag);
   endfunction
 
   function bit busy();
@@ -81,6 +97,21 @@ class tb_rx_mac;
     return sfd_time + tb_time_t'(bytes) * byte_time;
   endfunction
 
+  // Frame in progress is lost, and its remaining beats become a frame of their own
+  function void split();
+    tb_frame rest = new({current.name, "/rest"});
+    for (int i = 8 * beat; i < current.length(); i++) rest.data.push_back(current.data[i]);
+    rest.fcs_error = current.fcs_error;
+    rest.keep_fcs = 1;
+    abort();
+    rest.ingress = port;
+    if (model != null) model.register(rest);
+    current = rest;
+    beat = 0;
+    holding = 1;
+    drive_beat();
+  endfunction
+
   // Frame in progress is lost
   function void abort();
     if (current != null) begin
@@ -101,10 +132,16 @@ class tb_rx_mac;
       @(posedge sys.clk);
       cycle = sys.cycle;
 
-      // Reset: drop the frame in progress
+      // Reset: drop the frame in progress, or hold its next beat as the start of a new one
       if (sys.rst_n !== 1'b1) begin
-        abort();
-        drive_idle();
+        if (continue_through_reset && current != null && beat > 0) begin
+          split();
+          continue;
+        end
+        if (!(continue_through_reset && holding)) begin
+          abort();
+          drive_idle();
+        end
         wire_next = 0;
         continue;
       end
@@ -112,7 +149,8 @@ class tb_rx_mac;
         tb_log::error($sformatf("rx%0d: beat accepted during reset in cycle %0d", port, cycle));
       if (time_model.checked_reset(cycle) && vif.tready === 1'b1)
         tb_log::error($sformatf("rx%0d: rx_tready high during reset in cycle %0d", port, cycle));
-      if (time_model.in_reset(cycle + 1) && !hold_for_ready) begin
+      if (time_model.in_reset(cycle + 1) && !hold_for_ready &&
+          !(continue_through_reset && holding)) begin
         drive_idle();
         continue;
       end
@@ -153,7 +191,8 @@ class tb_rx_mac;
         tb_frame frame = queue[0];
         tb_time_t start = wire_next;
         if (frame.start_at > start) start = frame.start_at;
-        if (next_lt >= start + tb_time_t'(8) * byte_time || hold_for_ready) begin
+        if (next_lt >= start + tb_time_t'(8) * byte_time || hold_for_ready ||
+            (burst(frame) && next_lt >= frame.start_at)) begin
           void'(queue.pop_front());
           current = frame;
           beat = 0;
@@ -163,11 +202,15 @@ class tb_rx_mac;
           if (next_lt >= start + tb_time_t'(8) * byte_time + time_model.period())
             sfd_time = next_lt - tb_time_t'(8) * byte_time;
           wire_next = sfd_time + tb_time_t'(frame.length() + overhead) * byte_time;
+
+          // A burst frame leaves the line free for whatever follows it
+          if (burst(frame)) wire_next = next_lt;
         end
       end
 
       // Present the next beat once the line has delivered it
-      if (current != null && (next_lt >= beat_ready_time(beat) || hold_for_ready)) begin
+      if (current != null && (next_lt >= beat_ready_time(beat) || hold_for_ready || burst(current)))
+      begin
         if (beat >= 5 && idle_percent > 0 && $urandom_range(99) < idle_percent) drive_idle();
         else drive_beat();
       end else drive_idle();

@@ -10,8 +10,9 @@ class tb_scoreboard;
   tb_time_t  next_free_high[NUM_PORTS];
   tb_frame   idle_candidates[NUM_PORTS][$];
 
-  // Cycles from a tail to its booking, at most
-  int        booking_slack = 2 * NUM_PORTS + 8;
+  // Time and cycles from a last beat to its booking decision, at most
+  tb_time_t  decision_window = tb_time_t'(96) << TB_TIME_FRAC;
+  int        booking_slack = 41;
 
   // Refuse cut-through only where the model allows it
   bit        strict_cut_through = 1;
@@ -38,6 +39,23 @@ class tb_scoreboard;
   int        late_launches = 0;
   int        record_file = 0;
 
+  // Protected departures on the exact cycle, best-effort frames held by a window, and frames
+  // checked against the windows
+  int        exact_departures = 0;
+
+  // Last best-effort decision of each calendar, and the cycles to the next one at most
+  tb_time_t  be_decided_low[NUM_PORTS];
+  tb_time_t  be_decided_high[NUM_PORTS];
+  int        be_step_slack = 12;
+
+  // Ports where a test allows late launches, and the range of each LATE_LAUNCH counter
+  bit        late_ok[NUM_PORTS];
+  int        late_allowed[NUM_PORTS];
+  int        late_low[NUM_PORTS];
+  int        late_high[NUM_PORTS];
+  int        held_frames = 0;
+  int        window_checked = 0;
+
   // Loopback of the MAC models: frames come back unchanged
   bit        loopback = 0;
   int        loop_latency_min = 1 << 30;
@@ -58,6 +76,10 @@ class tb_scoreboard;
       tx_frames_epoch[p] = 0;
       stomps_epoch[p] = 0;
       tx_bytes_epoch[p] = 0;
+      late_low[p] = 0;
+      late_high[p] = 0;
+      be_decided_low[p] = 0;
+      be_decided_high[p] = 0;
     end
   endfunction
 
@@ -211,16 +233,28 @@ class tb_scoreboard;
       if ((frame.may & ((tb_outcomes_t'(1) << MAY_CT) | (tb_outcomes_t'(1) << MAY_CT_STOMP))) == 0)
         tb_log::error($sformatf("tx%0d: %s sent cut-through, which it may not be", port,
                                 frame.describe()));
-      if (capture.present_cycle != expected) begin
+      if (capture.present_cycle > expected && late_ok[port]) late_allowed[port]++;
+      else if (capture.present_cycle != expected) begin
         tb_log::error($sformatf("tx%0d: cut-through %s launched in cycle %0d, booked for %0d", port,
                                 frame.describe(), capture.present_cycle, expected));
         if (capture.present_cycle > expected) late_launches++;
       end
+      note_late(frame, capture, departure, departure);
       if (departure < next_free_low[port] + ptp_extra)
         tb_log::error($sformatf("tx%0d: cut-through %s at %s overlaps the booking before (%s)",
                                 port, frame.describe(), tb_time::show(departure),
                                 tb_time::show(next_free_low[port] + ptp_extra)));
+      if (!frame.protect && model.has_windows(port, frame.first_cycle)) begin
+        tb_time_t a;
+        tb_time_t b;
+        if (!model.window_pass(port, departure, departure + cfg.duration(port, frame.max_len),
+                               capture.present_cycle, a, b))
+          tb_log::error($sformatf("tx%0d: best-effort %s granted cut-through at %s into the window %s to %s",
+                                  port, frame.describe(), tb_time::show(departure),
+                                  tb_time::show(a), tb_time::show(b)));
+      end
       check_pacing(frame, capture);
+      check_guard(frame, capture);
       if (latency < latency_min) latency_min = latency;
       if (latency > latency_max) latency_max = latency;
       latency_count++;
@@ -242,7 +276,19 @@ class tb_scoreboard;
       tb_time_t earliest = tb_time::floor_bt(frame.tail_lt) + tb_time::from_latency(cfg.sf_latency);
       tb_time_t min_latency = tb_time::from_latency(cfg.min_latency);
       tb_time_t now_low = time_model.lt(frame.last_cycle) + min_latency;
-      tb_time_t now_high = time_model.lt(frame.last_cycle + booking_slack) + min_latency;
+      tb_time_t now_high = tb_time::floor_bt(frame.tail_lt) + decision_window + min_latency;
+
+      // A best-effort request is decided after the one ahead of it in the queue
+      if (!frame.protect && model.has_windows(port, frame.last_cycle + booking_slack)) begin
+        settle_dropped(frame);
+        if (be_decided_low[port] + 3 * time_model.period() + min_latency > now_low)
+          now_low = be_decided_low[port] + 3 * time_model.period() + min_latency;
+        if (be_decided_high[port] > time_model.lt(frame.last_cycle) &&
+            be_decided_high[port] + tb_time_t'(be_step_slack) * time_model.period() + min_latency >
+            now_high)
+          now_high = be_decided_high[port] + tb_time_t'(be_step_slack) * time_model.period() +
+                     min_latency;
+      end
       start_low = earliest;
       if (next_free_low[port] + ptp_extra > start_low) start_low = next_free_low[port] + ptp_extra;
       if (now_low > start_low) start_low = now_low;
@@ -251,13 +297,47 @@ class tb_scoreboard;
         start_high = next_free_high[port] + ptp_extra;
       if (now_high > start_high) start_high = now_high;
     end
+    if (!frame.protect && model.has_windows(port, frame.last_cycle + booking_slack)) begin
+      tb_time_t decided_low;
+      tb_time_t decided_high;
+      bit gone_low;
+      bit gone_high;
+      hold_for_windows(frame, start_low, start_high, decided_low, decided_high, gone_low,
+                       gone_high);
+      be_decided_low[port] = decided_low;
+      be_decided_high[port] = decided_high;
+      if (gone_low && gone_high) begin
+        tb_log::error($sformatf("tx%0d: best-effort %s left, but it fits no gap in a schedule cycle",
+                                port, frame.describe()));
+        return;
+      end
+    end
+    check_guard(frame, capture);
+    note_late(frame, capture, start_low, start_high);
     if (tb_time::floor_bt(launch) < tb_time::floor_bt(start_low))
       tb_log::error($sformatf("tx%0d: %s launched at %s, before its earliest start %s", port,
                               frame.describe(), tb_time::show(launch), tb_time::show(start_low)));
-    else if (tb_time::floor_bt(prior) >= tb_time::floor_bt(start_high)) begin
+    else if (late_ok[port]) begin
+      // A held MAC delays every later launch, so the launch tells only that the booked start has
+      // passed
+      if (tb_time::floor_bt(prior) >= tb_time::floor_bt(start_high)) late_allowed[port]++;
+      if (tb_time::floor_bt(launch) > start_high) start_high = tb_time::floor_bt(launch);
+      next_free_low[port] = start_low + cfg.duration(port, frame.length());
+      next_free_high[port] = start_high + cfg.duration(port, frame.length());
+      frame.booking_end = next_free_high[port];
+      frame.booked = 1;
+      return;
+    end else if (tb_time::floor_bt(prior) >= tb_time::floor_bt(start_high)) begin
       late_launches++;
       tb_log::error($sformatf("tx%0d: %s launched at %s, after its latest start %s", port,
                               frame.describe(), tb_time::show(launch), tb_time::show(start_high)));
+    end else if (frame.protect && start_low == start_high) begin
+      longint expected = time_model.first_cycle_at(start_low, frame.last_cycle);
+      exact_departures++;
+      if (capture.present_cycle != expected)
+        tb_log::error($sformatf("tx%0d: protected %s departed in cycle %0d, the model computes %0d (%s)",
+                                port, frame.describe(), capture.present_cycle, expected,
+                                tb_time::show(start_low)));
     end
 
     // What the launch tells about the booked start, which is kept below 2^-24 ns
@@ -273,6 +353,110 @@ class tb_scoreboard;
     next_free_high[port] = start_high + cfg.duration(port, frame.length());
     frame.booking_end = next_free_high[port];
       frame.booked = 1;
+  endfunction
+
+  // A launch is late when LT of the cycle before the MAC takes the first beat is past the booked
+  // start, so a MAC that holds the first beat makes it late however long it holds it
+  function void note_late(tb_frame frame, tb_capture capture, tb_time_t start_low,
+                          tb_time_t start_high);
+    tb_time_t accepted_after = tb_time::floor_bt(time_model.lt(capture.accept_cycle - 1));
+    if (accepted_after >= tb_time::floor_bt(start_high)) begin
+      late_low[frame.egress]++;
+      frame.late = 1;
+    end
+    if (accepted_after >= tb_time::floor_bt(start_low)) late_high[frame.egress]++;
+  endfunction
+
+  // Follow a best-effort request through the windows. A booking that fails the test waits until
+  // LT plus three increments reaches the window's end and is tried again, and a request that still
+  // fails one schedule cycle after the first window that held it is dropped. Both ends of the start
+  // range are followed, each to its own last decision and whether it ended in a drop.
+  function void hold_for_windows(tb_frame frame, ref tb_time_t start_low, ref tb_time_t start_high,
+                                 output tb_time_t decided_low, output tb_time_t decided_high,
+                                 output bit gone_low, output bit gone_high);
+    int port = frame.egress;
+    longint as_of = frame.last_cycle + booking_slack;
+    tb_time_t duration = cfg.duration(port, frame.length());
+    tb_time_t cycle = model.schedule_cycle(port, as_of);
+    tb_time_t min_latency = tb_time::from_latency(cfg.min_latency);
+    tb_time_t first_end_low = 0;
+    tb_time_t first_end_high = 0;
+    bit held = 0;
+    decided_low = time_model.lt(frame.last_cycle);
+    decided_high = time_model.lt(frame.last_cycle + booking_slack);
+    gone_low = 0;
+    gone_high = 0;
+    for (int tries = 0; tries < 4 * NUM_WINDOWS + 8; tries++) begin
+      tb_time_t a;
+      tb_time_t b;
+      bit pass_low = gone_low || model.window_pass(port, start_low, start_low + duration, as_of, a, b);
+      bit pass_high;
+      if (!pass_low && first_end_low != 0 && b >= first_end_low + cycle) gone_low = 1;
+      else if (!pass_low) begin
+        longint retry = model.retry_cycle(b, frame.last_cycle) + 3;
+        decided_low = time_model.lt(retry);
+        if (first_end_low == 0) first_end_low = b;
+        if (decided_low + min_latency > start_low) start_low = decided_low + min_latency;
+        if (b > start_low) start_low = b;
+        held = 1;
+      end
+      pass_high = gone_high || model.window_pass(port, start_high, start_high + duration, as_of, a,
+                                                 b);
+      if (!pass_high && first_end_high != 0 && b >= first_end_high + cycle) gone_high = 1;
+      else if (!pass_high) begin
+        longint retry = model.retry_cycle(b, frame.last_cycle) + 3 + model.retry_slack;
+        decided_high = time_model.lt(retry);
+        if (first_end_high == 0) first_end_high = b;
+        if (decided_high + min_latency > start_high) start_high = decided_high + min_latency;
+        if (b > start_high) start_high = b;
+        held = 1;
+      end
+      if ((pass_low || gone_low) && (pass_high || gone_high)) break;
+    end
+    if (held) held_frames++;
+    if (start_low > start_high) start_high = start_low;
+  endfunction
+
+  // Place the decisions of best-effort frames that the model drops for want of a gap, which keep
+  // the head of the queue until they go
+  function void settle_dropped(tb_frame frame);
+    int port = frame.egress;
+    foreach (model.frames[i]) begin
+      tb_frame dropped = model.frames[i];
+      tb_time_t start_low;
+      tb_time_t start_high;
+      tb_time_t decided_low;
+      tb_time_t decided_high;
+      bit gone_low;
+      bit gone_high;
+      if (dropped.resolved || dropped.captured || dropped.epoch != frame.epoch || !dropped.done ||
+          !dropped.hit || dropped.egress != port || dropped.protect ||
+          dropped.may != drop_bit(DROP_NO_GAP) || dropped.last_cycle > frame.last_cycle)
+        continue;
+      dropped.resolved = 1;
+      start_low = tb_time::floor_bt(dropped.tail_lt) + tb_time::from_latency(cfg.sf_latency);
+      start_high = start_low;
+      if (next_free_low[port] > start_low) start_low = next_free_low[port];
+      if (next_free_high[port] > start_high) start_high = next_free_high[port];
+      hold_for_windows(dropped, start_low, start_high, decided_low, decided_high, gone_low,
+                       gone_high);
+      if (decided_low > be_decided_low[port]) be_decided_low[port] = decided_low;
+      if (decided_high > be_decided_high[port]) be_decided_high[port] = decided_high;
+    end
+  endfunction
+
+  // A best-effort frame on the wire stays out of every window less its guard band
+  function void check_guard(tb_frame frame, tb_capture capture);
+    tb_time_t a;
+    tb_time_t b;
+    tb_time_t finish = capture.present_lt + cfg.duration(frame.egress, frame.length());
+    if (frame.protect || !model.has_windows(frame.egress, capture.present_cycle)) return;
+    window_checked++;
+    if (!model.outside_windows(frame.egress, capture.present_lt, finish, capture.present_cycle, a,
+                               b))
+      tb_log::error($sformatf("tx%0d: best-effort %s on the wire from %s to %s meets the window %s to %s",
+                              frame.egress, frame.describe(), tb_time::show(capture.present_lt),
+                              tb_time::show(finish), tb_time::show(a), tb_time::show(b)));
   endfunction
 
   // A follower presents beat n no earlier than the first cycle whose LT reaches launch + 8n byte
@@ -362,7 +546,7 @@ class tb_scoreboard;
       end
 
     // A PTP event frame must meet an idle MAC, or its correction is off by the wait
-    if (frame.ptp_event && capture.met_busy_mac)
+    if (frame.ptp_event && capture.met_busy_mac && !late_ok[frame.egress])
       tb_log::error($sformatf("tx%0d: PTP %s presented while the MAC was still busy",
                               frame.egress, frame.describe()));
   endfunction
@@ -405,8 +589,34 @@ class tb_scoreboard;
     tb_time_t ptp_extra = 0;
     if (frame.ptp_event) ptp_extra = time_model.period_bt() + tb_time::from_latency(cfg.ptp_margin);
 
+    // Best-effort cut-through against the windows and a commit being checked
+    if (!frame.protect) begin
+      tb_time_t a;
+      tb_time_t b;
+      if (model.has_windows(frame.egress, arrival + 2 * NUM_PORTS + 8) &&
+          !model.window_pass(frame.egress, departure,
+                             departure + cfg.duration(frame.egress, frame.max_len),
+                             arrival + 2 * NUM_PORTS + 8, a, b))
+        return "window test";
+      foreach (model.commit_cycles[frame.egress][j])
+        if (model.commit_cycles[frame.egress][j] + 8 >= arrival &&
+            model.commit_cycles[frame.egress][j] <= arrival + 2 * NUM_PORTS + 8)
+          return "window commit checked";
+    end
+
     foreach (model.frames[i]) begin
       tb_frame other = model.frames[i];
+
+      // Best-effort request of the calendar held by a window
+      if (!frame.protect && model.has_windows(frame.egress, arrival) && other != frame &&
+          other.epoch == frame.epoch && other.hit &&
+          other.egress == frame.egress && !other.protect && other.done && !other.was_ct &&
+          other.last_cycle < arrival &&
+          (!other.captured ||
+           (other.tx_present_lt > time_model.lt(arrival) + tb_time::from_latency(cfg.min_latency) &&
+            other.tx_present_lt > tb_time::floor_bt(other.tail_lt) +
+                                  tb_time::from_latency(cfg.sf_latency) + time_model.period())))
+        return "best-effort request held";
       if (other == frame || other.epoch != frame.epoch || !other.started) continue;
 
       // Tap readers of the ingress in use

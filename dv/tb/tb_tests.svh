@@ -30,7 +30,23 @@ class tb_tests;
       "reset": reset_traffic();
       "random_init": random_init();
       "regs": registers();
-      default: $fatal(1, "unknown test %s", name);
+      "correction": correction();
+      "latency_variation": latency_variation();
+      "latency_windows": latency_windows();
+      "flow_commit": flow_commit(0);
+      "flow_key_commit": flow_commit(1);
+      "pon": pon();
+      "window_jumbo": window_jumbo();
+      "window_switch": window_switch();
+      "window_faults": window_faults();
+      "window_rollover": window_rollover();
+      "window_step": window_step();
+      "sync_load": sync_load();
+      default: begin
+        bit found;
+        run_traffic(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
     env.finish();
   endtask
@@ -470,7 +486,7 @@ class tb_tests;
     env.apb.expect_error(0, 16'h0030);
     env.apb.expect_error(1, 16'h0000);
     env.apb.expect_error(0, port_last);
-    env.apb.expect_error(0, 16'h1000 + 16'(24 * 8));
+    env.apb.expect_error(0, 16'h1000 + 16'(25 * 8));
     env.apb.expect_error(0, 16'h7000);
     env.apb.quiet_errors = 1;
     env.apb.write(16'h0414, 32'h0000_0030, 4'hF);
@@ -537,4 +553,10 @@ class tb_tests;
     report_progress("random_init queued");
     env.drain();
   endtask
+
+  `include "tb_tests_traffic.svh"
+  `include "tb_tests_windows.svh"
+
+  `include "tb_tests_targets.svh"
+  `include "tb_tests_pon.svh"
 endclass

@@ -1,5 +1,8 @@
 // Local time model
 
+// Signed difference of two model times
+typedef bit signed [127:0] tb_offset_t;
+
 class tb_time;
   virtual tb_sys_if sys;
 
@@ -22,6 +25,9 @@ class tb_time;
   int          lt_mismatches = 0;
   bit          check_lt = 1;
 
+  // ToD less LT at 2^-40 ns, with the ToD counted as seconds x 10^9 + ns. Both start at zero.
+  tb_offset_t  tod_offset = 0;
+
   function new(virtual tb_sys_if sys, bit [63:0] nominal_incr);
     this.sys = sys;
     this.nominal_incr = nominal_incr;
@@ -31,6 +37,7 @@ class tb_time;
   function void start(longint rise_cycle);
     active_cycle = rise_cycle + 2;
     active = 1;
+    tod_offset = 0;
     seg_cycle.delete();
     seg_lt.delete();
     seg_incr.delete();
@@ -72,6 +79,41 @@ class tb_time;
 
   function tb_time_t period();
     return tb_time_t'(seg_incr.size() ? seg_incr[$] : nominal_incr);
+  endfunction
+
+  // ToD of a cycle as linear time
+  function tb_time_t tod(longint cycle);
+    return tb_time_t'(tb_offset_t'(lt(cycle)) + tod_offset);
+  endfunction
+
+  // Linear ToD of seconds, ns and a 32-bit fraction
+  static function tb_time_t tod_value(longint unsigned sec, int unsigned ns, int unsigned frac);
+    return ((tb_time_t'(sec) * tb_time_t'(NS_PER_SECOND) + tb_time_t'(ns)) << TB_TIME_FRAC) |
+           (tb_time_t'(frac) << (TB_TIME_FRAC - FRAC_W));
+  endfunction
+
+  // Split a linear ToD into seconds, ns and the 32-bit fraction
+  static function void tod_fields(tb_time_t t, output longint unsigned sec, output int unsigned ns,
+                                  output int unsigned frac);
+    tb_time_t whole = t >> TB_TIME_FRAC;
+    sec = longint'(whole / NS_PER_SECOND);
+    ns = int'(whole % NS_PER_SECOND);
+    frac = int'(t[TB_TIME_FRAC-1-:FRAC_W]);
+  endfunction
+
+  // A load whose TIME_COMMAND has its PREADY in cycle ready_cycle takes effect 4 cycles later
+  function void load_tod(longint ready_cycle, tb_time_t value);
+    tod_offset = tb_offset_t'(value) - tb_offset_t'(lt(ready_cycle + 4));
+  endfunction
+
+  // A step takes effect 5 cycles after the PREADY, and only moves ToD against LT
+  function void step_tod(tb_offset_t amount);
+    tod_offset += amount;
+  endfunction
+
+  // Base time in ToD to LT, as a window commit converts it, truncated to booking time
+  function tb_time_t tod_to_bt(tb_time_t value);
+    return floor_bt(tb_time_t'(tb_offset_t'(value) - tod_offset));
   endfunction
 
   // Time value in the exported format

@@ -30,6 +30,18 @@ module tb_top;
   logic [NUM_PORTS-1:0]             tx_tlast;
   ts_t                              mac_lt;
 
+  // PON RX and grant ready from the OLT model, in the tests that ask for it
+  bit                               olt_mode = 1'b0;
+  logic                             olt_ready;
+  logic                             olt_tvalid;
+  logic [BEAT_W-1:0]                olt_tdata;
+  logic [KEEP_W-1:0]                olt_tkeep;
+  logic                             olt_tlast;
+  logic                             olt_fcs_error;
+  ts_t                              olt_sfd_ts;
+  tb_env                            env;
+  tb_frame                          olt_frame;
+
   hfg_top dut (
       .clk          (clk),
       .rst_n        (sys.rst_n),
@@ -64,17 +76,64 @@ module tb_top;
 
   assign sys.mac_lt = mac_lt;
 
+  hfg_olt_model olt (
+      .clk          (clk),
+      .rst_n        (sys.rst_n),
+      .pon_req_valid(apb.pon_req_valid),
+      .pon_req_ready(olt_ready),
+      .pon_req      (apb.pon_req),
+      .mac_lt       (mac_lt),
+      .rx_tvalid    (olt_tvalid),
+      .rx_tready    (rx_tready[PON_PORT]),
+      .rx_tdata     (olt_tdata),
+      .rx_tkeep     (olt_tkeep),
+      .rx_tlast     (olt_tlast),
+      .rx_fcs_error (olt_fcs_error),
+      .rx_sfd_ts    (olt_sfd_ts)
+  );
+
+  assign apb.pon_req_ready = olt_mode ? olt_ready : 1'b1;
+
+  // Pass frames and backpressure to the OLT model, and watch its requests and RX beats
+  always @(posedge clk) begin
+    if (olt_mode && env != null) begin
+      while (env.olt.outbox.size() != 0) begin
+        olt_frame = env.olt.outbox.pop_front();
+        olt.push_frame(env.olt.outbox_alloc.pop_front(), olt_frame.data, olt_frame.fcs_error);
+      end
+      olt.set_ready_percent(env.olt.ready_percent);
+      if (env.olt.hold) olt.hold_until(tb_time::to_ts(env.olt.hold_lt));
+      else olt.release_hold();
+      if (!env.time_model.in_reset(sys.cycle) && sys.rst_n === 1'b1) begin
+        env.olt.request_cycle(sys.cycle, apb.pon_req_valid === 1'b1, apb.pon_req_ready === 1'b1,
+                              apb.pon_req);
+        if (rx_tvalid[PON_PORT] === 1'b1 && rx_tready[PON_PORT] === 1'b1)
+          env.olt.rx_beat(sys.cycle, olt.current.alloc_id, rx_tdata[PON_PORT],
+                          rx_tkeep[PON_PORT], rx_tlast[PON_PORT], rx_sfd_ts[PON_PORT]);
+      end
+    end
+  end
+
   // Port interfaces
   for (genvar p = 0; p < NUM_PORTS; p++) begin : port
     tb_rx_if rx (.clk(clk));
     tb_tx_if tx (.clk(clk));
 
-    assign rx_tvalid[p]    = rx.tvalid;
-    assign rx_tdata[p]     = rx.tdata;
-    assign rx_tkeep[p]     = rx.tkeep;
-    assign rx_tlast[p]     = rx.tlast;
-    assign rx_fcs_error[p] = rx.fcs_error;
-    assign rx_sfd_ts[p]    = rx.sfd_ts;
+    if (p == PON_PORT) begin : pon
+      assign rx_tvalid[p]    = olt_mode ? olt_tvalid : rx.tvalid;
+      assign rx_tdata[p]     = olt_mode ? olt_tdata : rx.tdata;
+      assign rx_tkeep[p]     = olt_mode ? olt_tkeep : rx.tkeep;
+      assign rx_tlast[p]     = olt_mode ? olt_tlast : rx.tlast;
+      assign rx_fcs_error[p] = olt_mode ? olt_fcs_error : rx.fcs_error;
+      assign rx_sfd_ts[p]    = olt_mode ? olt_sfd_ts : rx.sfd_ts;
+    end else begin : eth
+      assign rx_tvalid[p]    = rx.tvalid;
+      assign rx_tdata[p]     = rx.tdata;
+      assign rx_tkeep[p]     = rx.tkeep;
+      assign rx_tlast[p]     = rx.tlast;
+      assign rx_fcs_error[p] = rx.fcs_error;
+      assign rx_sfd_ts[p]    = rx.sfd_ts;
+    end
     assign rx.tready       = rx_tready[p];
     assign rx.mac_lt       = mac_lt;
 
@@ -109,11 +168,10 @@ module tb_top;
     sys.rst_n = 1'b1;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
-    apb.pon_req_ready = 1'b1;
+    olt_mode = $test$plusargs("PON_OLT");
   end
 
   initial begin
-    tb_env   env;
     tb_tests tests;
     string   test_name;
     string   frames_file;
@@ -126,6 +184,7 @@ module tb_top;
     void'($value$plusargs("FRAMES_FILE=%s", frames_file));
     load_library(frames_file);
     env = new(sys, apb);
+    if (olt_mode) olt.enable_bursts(1'b1);
     env.catalog.add(library_queue);
     env.catalog.self_check();
     if ($value$plusargs("MAX_CYCLES=%d", max_cycles)) env.max_cycles = max_cycles;

@@ -27,6 +27,11 @@ class tb_tx_mac;
   tb_time_t         byte_time = 40'h51_EB85_1EB9;
   int               overhead = 20;
 
+  // Stall: tready held low in cycles [stall_from, stall_until), whatever the line state
+  longint           stall_from = -1;
+  longint           stall_until = -1;
+  int               stall_cycles = 0;
+
   // Frame being captured
   tb_capture        current;
   int               beats;
@@ -48,6 +53,21 @@ class tb_tx_mac;
     this.vif = vif;
     this.sys = sys;
     this.time_model = time_model;
+  endfunction
+
+  function bit stalled(longint cycle);
+    return cycle >= stall_from && cycle < stall_until;
+  endfunction
+
+  // Frame caught in a stall
+  function bit met_stall();
+    return current != null && current.present_cycle < stall_until && sys.cycle >= stall_from;
+  endfunction
+
+  // Hold tready low for a number of cycles from a given cycle on
+  function void stall(longint from, longint cycles);
+    stall_from = from;
+    stall_until = from + cycles;
   endfunction
 
   // Whether beat index b may be taken in a cycle with the given LT
@@ -107,8 +127,8 @@ class tb_tx_mac;
             current.accept_lt = lt;
             current.met_busy_mac = !every_cycle && (lt < wire_free);
             frame_start = lt;
-          end else if (!every_cycle && lt > frame_start + tb_time_t'(8 * beats + 8) * byte_time +
-                                                         time_model.period()) begin
+          end else if (!every_cycle && !met_stall() && lt > frame_start +
+                       tb_time_t'(8 * beats + 8) * byte_time + time_model.period()) begin
             current.underruns++;
             underruns++;
           end
@@ -139,8 +159,9 @@ class tb_tx_mac;
           pending_last = vif.tlast;
         end
       end else pending_valid = 0;
+      if (stalled(cycle)) stall_cycles++;
 
-      vif.tready <= can_accept(time_model.lt(cycle + 1));
+      vif.tready <= can_accept(time_model.lt(cycle + 1)) && !stalled(cycle + 1);
     end
   endtask
 endclass

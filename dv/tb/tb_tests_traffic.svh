@@ -1,0 +1,668 @@
+// Traffic tests
+
+  task run_traffic(string name, output bit found);
+    found = 1;
+    case (name)
+      "tx_stall": tx_stall();
+      "same_bank": same_bank();
+      "full_load": full_load();
+      "runts": runts();
+      "resets": resets();
+      "ct_second_tap": ct_second_tap();
+      default: found = 0;
+    endcase
+  endtask
+
+  // Cycles of one turn of the bank rotation in one direction
+  function int rotation_cycles();
+    return 2 * ROTATION_POSITIONS;
+  endfunction
+
+  // Start time that puts the first beat of a frame on a port in a given cycle
+  function tb_time_t first_beat_at(int port, longint cycle);
+    return env.time_model.lt(cycle) - tb_time_t'(8) * env.rx[port].byte_time;
+  endfunction
+
+  // Cycles that a frame of this length takes on a 25GbE line, rounded up
+  function int line_cycles(int port, int length);
+    tb_time_t line = tb_time_t'(length + env.cfg.port[port].overhead) * env.cfg.port[port].byte_time;
+    return int'((line + env.time_model.period() - 1) / env.time_model.period());
+  endfunction
+
+  // Stretch the gaps between frames so that each port runs at its own load
+  task pace_ports(int load_percent[NUM_PORTS]);
+    forever begin
+      @(posedge env.sys.clk);
+      foreach (env.rx[p])
+        if (env.rx[p].current == null && env.rx[p].queue.size() != 0 &&
+            env.rx[p].queue[0].start_at == 0 && load_percent[p] < 100) begin
+          tb_frame next = env.rx[p].queue[0];
+          tb_time_t line_time = tb_time_t'(next.length() + 20) * env.rx[p].byte_time;
+          next.start_at = env.rx[p].wire_next + line_time * tb_time_t'(100 - load_percent[p]) /
+                          tb_time_t'(load_percent[p]) * tb_time_t'($urandom_range(200)) / 100;
+          if (next.start_at == 0) next.start_at = 1;
+        end
+    end
+  endtask
+
+  // Random template, jumbo frames a quarter as often as the rest
+  function tb_frame pick_from(ref tb_frame list[$]);
+    tb_frame frame = list[$urandom_range(list.size() - 1)].copy();
+    if (frame.length() == MAX_FRAME_BYTES && $urandom_range(3) != 0)
+      frame = list[$urandom_range(list.size() - 1)].copy();
+    return frame;
+  endfunction
+
+  // Read and clear the sticky errors, whose bits other than the optional ones must be as expected
+  task check_sticky_errors(bit [31:0] expected, bit [31:0] optional = 0);
+    bit [31:0] value;
+    env.apb.read(16'h0020, value);
+    if ((value & ~optional) != (expected & ~optional))
+      tb_log::error($sformatf("regs: ERROR_STATUS %08h, expected %08h", value, expected));
+    if (value != 0) env.apb.write(16'h0020, value);
+  endtask
+
+  // One TX MAC stops taking beats for 100 us while every port carries traffic
+  task tx_stall();
+    int stalled = 2;
+    int feeder = stalled - 1;
+    int after = (stalled + 1) % NUM_PORTS;
+    int load[NUM_PORTS];
+    tb_frame near[$];
+    tb_frame far[$];
+    tb_frame sent_to_stalled[$];
+    tb_frame unmarked[$];
+    int queue_entries[2] = '{32, 32};
+    int bookings = 133;
+    int queued[2] = '{0, 0};
+    int must_drop;
+    int settled = 0;
+    longint last_late = 0;
+    int dropped[2] = '{0, 0};
+    int arrived[2] = '{0, 0};
+    longint stall_length = longint'((tb_time_t'(100_000) * TB_NS + env.time_model.period() - 1) /
+                                    env.time_model.period());
+    longint stall_from;
+    longint traffic_end;
+    longint drops_until;
+    setup();
+    kinds(near, 0);
+    kinds(far, 1);
+
+    // Every ingress sends to the next port. The feeder sends half its frames (DA 0) to the
+    // stalled port, store-and-forward in both classes, and the other half (DA 1) to the port after
+    // it. That port's own ingress runs at 50 % so its egress stays near 80 %.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      load[p] = (p == stalled) ? 50 : 80;
+      foreach (near[i])
+        if (p == feeder) flow_for(p, near[i], stalled, (i % 2) ? 6 : 0, FWD_STORE);
+        else stall_flow(p, near[i], (p + 1) % NUM_PORTS);
+      foreach (far[i]) stall_flow(p, far[i], (p == feeder) ? after : (p + 1) % NUM_PORTS);
+    end
+
+    // Schedule the stall 40 us into the traffic. Frames to the stalled port may drop from just
+    // before it until its queues have drained, taken as 80 us after it, except the first frames
+    // of each class, which fit the tail queue.
+    stall_from = env.sys.cycle + stall_length * 2 / 5;
+    drops_until = stall_from + stall_length * 9 / 5;
+    traffic_end = stall_from + stall_length * 11 / 5;
+    env.tx[stalled].stall(stall_from, stall_length);
+    env.scoreboard.late_ok[stalled] = 1;
+    tb_log::info($sformatf("tx_stall: port %0d stalls in cycles %0d to %0d, fed by port %0d",
+                           stalled, stall_from, stall_from + stall_length, feeder));
+    fork
+      pace_ports(load);
+    join_none
+
+    // Feed every port until the traffic ends
+    while (env.sys.cycle < traffic_end) begin
+      @(posedge env.sys.clk);
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (env.rx[p].queue.size() < 2) begin
+          tb_frame frame;
+          if (p == feeder) frame = $urandom_range(1) ? pick_from(far) : pick_from(near);
+          else frame = $urandom_range(1) ? pick_from(near) : pick_from(far);
+          env.send(p, frame);
+          if (p == feeder && frame.da_index == 0) begin
+            sent_to_stalled.push_back(frame);
+            unmarked.push_back(frame);
+          end
+        end
+      while (unmarked.size() != 0 && unmarked[0].started) begin
+        tb_frame frame = unmarked.pop_front();
+        if (frame.first_cycle >= stall_from - 4000 && frame.first_cycle < drops_until) begin
+          if (queued[frame.protect] < queue_entries[frame.protect]) queued[frame.protect]++;
+          else frame.may |= drop_bit(DROP_QUEUE_FULL);
+        end
+      end
+      if (env.sys.cycle % 20000 == 0) report_progress("tx_stall");
+    end
+    report_progress("tx_stall traffic ended");
+    env.drain(4000, 1_000_000);
+
+    // A stalled port holds at most 133 bookings (departure queue, launcher and the frame leaving)
+    // and 32 waiting requests of each class, so the other frames that reach it during the stall
+    // must drop
+    foreach (sent_to_stalled[i]) begin
+      tb_frame frame = sent_to_stalled[i];
+      if (!frame.done || frame.aborted) continue;
+      if (!frame.captured) dropped[frame.protect]++;
+      if (frame.last_cycle >= stall_from && frame.last_cycle + 200 < stall_from + stall_length)
+        arrived[frame.protect]++;
+    end
+    for (int protect = 0; protect < 2; protect++)
+      tb_log::info($sformatf("tx_stall: %s frames to port %0d: %0d reached it during the stall, %0d dropped",
+                             protect ? "protected" : "best-effort", stalled, arrived[protect],
+                             dropped[protect]));
+    must_drop = arrived[0] + arrived[1] - queue_entries[0] - queue_entries[1] - bookings;
+    if (dropped[0] + dropped[1] < must_drop)
+      tb_log::error($sformatf("tx_stall: %0d frames to the stalled port dropped, at least %0d must be",
+                              dropped[0] + dropped[1], must_drop));
+    for (int protect = 0; protect < 2; protect++)
+      if (dropped[protect] < arrived[protect] - queue_entries[protect] - bookings)
+        tb_log::error($sformatf("tx_stall: %0d %s frames to the stalled port dropped, at least %0d must be",
+                                dropped[protect], protect ? "protected" : "best-effort",
+                                arrived[protect] - queue_entries[protect] - bookings));
+
+    // Once its queues have drained the port is on time again, so every frame that arrives after
+    // that leaves, and none of them late
+    foreach (sent_to_stalled[i]) begin
+      tb_frame frame = sent_to_stalled[i];
+      if (!frame.done || frame.aborted || frame.first_cycle < drops_until) continue;
+      settled++;
+      if (!frame.captured || frame.late)
+        tb_log::error($sformatf("tx_stall: %s %s after the port had caught up", frame.describe(),
+                                frame.captured ? "launched late" : "dropped"));
+    end
+    foreach (sent_to_stalled[i])
+      if (sent_to_stalled[i].captured && sent_to_stalled[i].late &&
+          sent_to_stalled[i].tx_present_cycle > last_late)
+        last_late = sent_to_stalled[i].tx_present_cycle;
+    tb_log::info($sformatf("tx_stall: last late launch on port %0d in cycle %0d, %0d after the stall, %0d frames checked after it caught up",
+                           stalled, last_late, last_late - stall_from - stall_length, settled));
+    if (settled == 0) tb_log::error("tx_stall: no frame reached the stalled port after it caught up");
+    tb_log::info($sformatf("tx_stall: %0d to %0d late launches on port %0d, %0d frames out there",
+                           env.scoreboard.late_low[stalled], env.scoreboard.late_high[stalled],
+                           stalled, env.scoreboard.tx_frames[stalled]));
+    if (env.scoreboard.late_high[stalled] == 0)
+      tb_log::error("tx_stall: no launch was late, so the stall did not reach the launcher");
+    check_sticky_errors((env.scoreboard.late_low[stalled] != 0) ? 32'h1 : 32'h0,
+                        (env.scoreboard.late_low[stalled] != env.scoreboard.late_high[stalled]) ?
+                        32'h1 : 32'h0);
+  endtask
+
+  // Flow of the stall test away from the stalled port. PTP event frames cut through with a
+  // MAX_LEN of 128, because a cut-through booking holds the calendar for MAX_LEN bytes and a
+  // 9,600-byte reservation per short frame would overbook the egress.
+  task stall_flow(int ingress, tb_frame frame, int egress);
+    if (frame.ptp_type != 0)
+      flow_for(ingress, frame, egress, $urandom_range(1) ? 7 : 1, FWD_CUT_THROUGH, 128);
+    else flow_for(ingress, frame, egress, $urandom_range(1) ? 6 : 0, FWD_STORE);
+  endtask
+
+  // Eight ingress ports send short frames to one egress, every frame starting in the same bank
+  task same_bank();
+    int egress = 0;
+    int senders = NUM_PORTS - 1;
+    int rounds = 40;
+    int lengths[2] = '{64, 65};
+    int banks[2] = '{0, 7};
+    setup();
+    for (int p = 1; p < NUM_PORTS; p++)
+      flow_for(p, env.catalog.get(0, 0, 64, 0), egress, 6, FWD_STORE);
+
+    // Send a round of one frame per sender every whole number of rotations, at about 80 % of the
+    // egress line, each timed by the start bank rule to begin in the chosen bank
+    foreach (banks[b])
+      foreach (lengths[l]) begin
+        int round = rotation_cycles();
+        int late = env.scoreboard.late_launches;
+        int prior = env.scoreboard.captured;
+        longint first;
+        while (senders * line_cycles(egress, lengths[l]) * 10 > round * 8) round += rotation_cycles();
+        first = env.sys.cycle + 100 - env.time_model.active_cycle;
+        first += rotation_cycles() - first % rotation_cycles();
+        for (int r = 0; r < rounds; r++)
+          for (int p = 1; p < NUM_PORTS; p++)
+            env.send(p, env.catalog.get(0, 0, lengths[l], 0),
+                     start_in_bank(p, banks[b], first + longint'(r) * round));
+        env.drain(2000);
+        tb_log::info($sformatf("same_bank %0d bytes in bank %0d: a round every %0d cycles, %0d of %0d frames out, %0d late launches",
+                               lengths[l], banks[b], round, env.scoreboard.captured - prior,
+                               rounds * senders, env.scoreboard.late_launches - late));
+      end
+  endtask
+
+  // Start time of a frame whose first chunk is written in a bank, from the first odd cycle t at
+  // or after from (counted from the first cycle after reset) with (port + (t + 1) / 2) mod P equal
+  // to the bank. The fourth beat is then accepted in cycle t - 2.
+  function tb_time_t start_in_bank(int port, int bank, longint from);
+    longint t = from | 1;
+    while ((port + (t + 1) / 2) % ROTATION_POSITIONS != bank) t += 2;
+    return env.time_model.lt(env.time_model.active_cycle + t - 2) -
+           tb_time_t'(32) * env.rx[port].byte_time;
+  endfunction
+
+  // Every port at full load with 64-byte frames to its own egress, arrival phases at random
+  task full_load();
+    int frames_per_port = 300;
+    int egress[NUM_PORTS];
+    longint first;
+    bit fixed;
+    setup();
+
+    // Shuffle the egress ports until no port sends to itself
+    do begin
+      foreach (egress[p]) egress[p] = p;
+      egress.shuffle();
+      fixed = 0;
+      foreach (egress[p]) if (egress[p] == p) fixed = 1;
+    end while (fixed);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      flow_for(p, env.catalog.get(0, 0, 64, 0), egress[p], (p % 2) ? 6 : 0, FWD_STORE);
+      tb_log::info($sformatf("full_load: port %0d sends to port %0d", p, egress[p]));
+    end
+
+    first = env.sys.cycle + 100;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      tb_time_t start = first_beat_at(p, first + $urandom_range(rotation_cycles() - 1)) +
+                        tb_time_t'($urandom_range(1023)) * env.time_model.period() / 1024;
+      for (int n = 0; n < frames_per_port; n++)
+        env.send(p, env.catalog.get(0, 0, 64, 0), (n == 0) ? start : tb_time_t'(0));
+    end
+    report_progress("full_load queued");
+    env.drain(2000);
+    tb_log::info($sformatf("full_load: %0d of %0d frames out, %0d late launches",
+                           env.scoreboard.captured, frames_per_port * NUM_PORTS,
+                           env.scoreboard.late_launches));
+    if (env.scoreboard.captured != frames_per_port * NUM_PORTS)
+      tb_log::error($sformatf("full_load: %0d frames out, expected %0d", env.scoreboard.captured,
+                              frames_per_port * NUM_PORTS));
+  endtask
+
+  // Bursts of runts at one beat per cycle between good frames on every port
+  tb_frame runt_templates[$];
+  int      runts_sent[NUM_PORTS];
+  int      runt_ports_done;
+
+  task runts();
+    int rounds = 12;
+    longint admitted_before[3];
+    setup();
+    foreach (sizes[s])
+      if (sizes[s] <= 1518) begin
+        runt_templates.push_back(env.catalog.get(0, 0, sizes[s], 0));
+        runt_templates.push_back(env.catalog.get(1, 0, sizes[s], 0));
+      end
+    for (int p = 0; p < NUM_PORTS; p++)
+      foreach (runt_templates[i])
+        flow_for(p, runt_templates[i], (p + 1) % NUM_PORTS, (i % 2) ? 6 : 0, FWD_STORE);
+
+    runt_ports_done = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      fork
+        runt_rounds(port, rounds);
+      join_none
+    end
+    while (runt_ports_done < NUM_PORTS) @(posedge env.sys.clk);
+    report_progress("runts sent");
+
+    // Thirty short runts back to back on three ports must fill their places in flight
+    for (int p = 0; p < 3; p++) env.regs.read_counter(p, 24, admitted_before[p]);
+    runt_ports_done = 0;
+    for (int p = 0; p < 3; p++) begin
+      automatic int port = p;
+      fork
+        long_runt_burst(port);
+      join_none
+    end
+    while (runt_ports_done < 3) @(posedge env.sys.clk);
+    report_progress("long runt bursts sent");
+
+    // A runt with a complete key may become an overflow frame in a burst, which the model does not
+    // follow, so allow it a lookup miss and count the drops per port below
+    foreach (env.model.frames[i])
+      if (env.model.frames[i].length() < MIN_FRAME_BYTES && env.model.frames[i].key_complete)
+        env.model.frames[i].may |= drop_bit(DROP_LOOKUP_MISS);
+    env.drain();
+    for (int p = 0; p < 3; p++) begin
+      longint admit;
+      env.regs.read_counter(p, 24, admit);
+      if (admit == admitted_before[p])
+        tb_log::error($sformatf("runts: 30 runts back to back on port %0d met no full admission", p));
+    end
+
+    // Every good frame out, every runt dropped
+    foreach (env.model.frames[i]) begin
+      tb_frame frame = env.model.frames[i];
+      if (frame.length() >= MIN_FRAME_BYTES && !frame.captured)
+        tb_log::error($sformatf("runts: good %s was not forwarded", frame.describe()));
+      if (frame.length() < MIN_FRAME_BYTES && frame.captured)
+        tb_log::error($sformatf("runts: runt %s was forwarded", frame.describe()));
+    end
+
+    // Every runt in exactly one drop counter of its port
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint miss;
+      longint runt;
+      longint admit;
+      env.regs.read_counter(p, 3, miss);
+      env.regs.read_counter(p, 11, runt);
+      env.regs.read_counter(p, 24, admit);
+      tb_log::info($sformatf("runts: port %0d sent %0d runts, counted %0d RUNT_DROP, %0d ADMIT_DROP, %0d LOOKUP_MISS",
+                             p, runts_sent[p], runt, admit, miss));
+      if (runt + admit + miss != runts_sent[p])
+        tb_log::error($sformatf("runts: port %0d counted %0d drops for %0d runts", p,
+                                runt + admit + miss, runts_sent[p]));
+    end
+  endtask
+
+  // Rounds of one port: a good frame, one-beat and 16-byte runts, a pause long enough for every
+  // frame to leave admission, 40-byte runts, a good frame and another pause
+  task runt_rounds(int port, int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int one_beat = $urandom_range(16, 1);
+      int sixteen = $urandom_range(12, 4);
+      int forty = $urandom_range(4, 1);
+      env.send(port, runt_templates[$urandom_range(runt_templates.size() - 1)].copy());
+
+      // One-beat runts end before their key is complete
+      for (int n = 0; n < one_beat; n++) begin
+        tb_frame frame = runt_templates[$urandom_range(runt_templates.size() - 1)].copy();
+        frame.tag_offset = -1;
+        frame.resize($urandom_range(8, 1));
+        send_burst(port, frame);
+      end
+
+      // 16-byte runts every other cycle fill the port's places in flight and its header records
+      for (int n = 0; n < sixteen; n++) begin
+        tb_frame frame = runt_templates[$urandom_range(runt_templates.size() - 1)].copy();
+        frame.tag_offset = -1;
+        frame.resize(16);
+        send_burst(port, frame);
+      end
+      while (env.rx[port].busy()) @(posedge env.sys.clk);
+      repeat (env.model.admit_slack + 16) @(posedge env.sys.clk);
+
+      // 40-byte runts have a complete key and reach a lookup
+      for (int n = 0; n < forty; n++) begin
+        tb_frame frame = runt_templates[$urandom_range(runt_templates.size() - 1)].copy();
+        frame.resize(40);
+        send_burst(port, frame);
+      end
+      runts_sent[port] += one_beat + sixteen + forty;
+
+      // A good frame right behind the runts finds at most five frames in flight
+      send_burst(port, runt_templates[$urandom_range(runt_templates.size() - 1)].copy());
+      while (env.rx[port].busy()) @(posedge env.sys.clk);
+      repeat (env.model.admit_slack + 16) @(posedge env.sys.clk);
+    end
+    runt_ports_done++;
+  endtask
+
+  // Thirty untagged 16-byte runts back to back, a pause, then a good frame. Two beats with a
+  // complete key are faster than one lookup slot in every build.
+  task long_runt_burst(int port);
+    for (int n = 0; n < 30; n++) begin
+      tb_frame frame = env.catalog.get(0, 0, 64, 0);
+      frame.tag_offset = -1;
+      frame.resize(16);
+      send_burst(port, frame);
+    end
+    runts_sent[port] += 30;
+    while (env.rx[port].busy()) @(posedge env.sys.clk);
+    repeat (env.model.admit_slack + 16) @(posedge env.sys.clk);
+    env.send(port, runt_templates[$urandom_range(runt_templates.size() - 1)].copy());
+    while (env.rx[port].busy()) @(posedge env.sys.clk);
+    runt_ports_done++;
+  endtask
+
+  // Queue a frame that the RX MAC sends one beat per cycle, right after the frame before it
+  function void send_burst(int port, tb_frame frame);
+    frame.ingress = port;
+    frame.start_at = 0;
+    env.model.register(frame);
+    env.rx[port].send_burst(frame);
+  endfunction
+
+  // Resets in mid-traffic, each followed by an access on APB and every RX port in the first
+  // cycle out of reset
+  task resets();
+    tb_frame list[$];
+    setup();
+    kinds(list, 0);
+    for (int round = 0; round < 3; round++) begin
+      bit scratch_written = 0;
+      traffic_for_reset(list, round);
+      wait_mid_flight();
+      report_progress($sformatf("resets: round %0d before the reset", round));
+      case (round)
+        0: reset_during_counter_read(list);
+        1: reset_pulse_then_write(list);
+        default: begin
+          reset_during_write(list);
+          scratch_written = 1;
+        end
+      endcase
+      first_beats_after_reset();
+      foreach (env.rx[p]) begin
+        env.rx[p].hold_for_ready = 0;
+        env.rx[p].continue_through_reset = 0;
+      end
+
+      // Reset values, an empty buffer and an empty flow table
+      foreach (env.rx[p]) while (env.rx[p].busy()) @(posedge env.sys.clk);
+      repeat (300) @(posedge env.sys.clk);
+      check_reg(16'h0040, 32'h0036_1B58, "CT_LATENCY after reset");
+      check_reg(16'h0010, scratch_written ? 32'h1234_5678 : 32'h0, "SCRATCH after reset");
+      check_reg(16'h0800, NUM_CELLS, "FREE_CELLS after reset");
+      check_reg(16'h0020, 32'h0, "ERROR_STATUS after reset");
+      env.apb.write(16'h0010, 32'h0);
+      env.drain(500);
+      env.regs.check_counters(env.model, env.scoreboard);
+
+      // Program again and run ordinary traffic
+      flow_index.delete();
+      next_flow = 0;
+      env.configure_defaults();
+      traffic_flows(list, round);
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int n = 0; n < 6; n++) env.send(p, pick_from(list));
+      env.drain();
+      report_progress($sformatf("resets: round %0d traffic after the reset", round));
+      if (round < 2) env.regs.check_counters(env.model, env.scoreboard);
+    end
+  endtask
+
+  // Flows of the reset rounds: cut-through and store-and-forward in both classes
+  task traffic_flows(ref tb_frame list[$], input int round);
+    for (int p = 0; p < NUM_PORTS; p++)
+      foreach (list[i])
+        flow_for(p, list[i], (p + 2 + round) % NUM_PORTS == p ? (p + 1) % NUM_PORTS :
+                 (p + 2 + round) % NUM_PORTS, ((p + i) % 2) ? 7 : 6,
+                 ((p + i + round) % 3 == 0) ? FWD_STORE : FWD_CUT_THROUGH);
+  endtask
+
+  // Traffic ahead of a reset
+  task traffic_for_reset(ref tb_frame list[$], input int round);
+    if (round == 0) traffic_flows(list, round);
+    env.apb.write(16'h0010, 32'hC0DE_0000 + round);
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int n = 0; n < 12; n++) env.send(p, pick_from(list));
+  endtask
+
+  // Wait until frames are on the way in and out on several ports at once
+  task wait_mid_flight();
+    int limit = 40_000;
+    repeat ($urandom_range(200, 50)) @(posedge env.sys.clk);
+    while (limit > 0) begin
+      int tx_busy = 0;
+      int rx_busy = 0;
+      foreach (env.tx[p]) if (env.tx[p].current != null && env.tx[p].beats > 0) tx_busy++;
+      foreach (env.rx[p]) if (env.rx[p].current != null && env.rx[p].beat > 0) rx_busy++;
+      if (tx_busy >= 2 && rx_busy >= 2) break;
+      @(posedge env.sys.clk);
+      limit--;
+    end
+    if (limit == 0) tb_log::error("resets: traffic never had two frames in and out at once");
+  endtask
+
+  // Let ports in the middle of a frame go on sending it through the reset when asked to, and have
+  // every other port offer a frame in the first cycle out of reset
+  task prepare_rx(ref tb_frame list[$], input bit continue_even, input bit continue_odd);
+    int cut = 0;
+    foreach (env.rx[p]) begin
+      bit go_on = (p % 2) ? continue_odd : continue_even;
+      if (go_on && env.rx[p].current != null && env.rx[p].beat > 0) begin
+        env.rx[p].continue_through_reset = 1;
+        cut++;
+      end else begin
+        if (env.rx[p].queue.size() == 0) env.send(p, pick_from(list));
+        env.rx[p].hold_for_ready = 1;
+      end
+    end
+    tb_log::info($sformatf("resets: %0d ports go on with a frame cut by the reset, %0d start a new one",
+                           cut, NUM_PORTS - cut));
+  endtask
+
+  // Every port took a first beat in the first cycle out of reset. A remainder cut by the reset
+  // is registered after the frames queued before it, so look for the earliest start.
+  task first_beats_after_reset();
+    repeat (2) @(posedge env.sys.clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint first = -1;
+      foreach (env.model.frames[i]) begin
+        tb_frame frame = env.model.frames[i];
+        if (frame.ingress == p && frame.epoch == env.model.epoch && frame.started &&
+            (first < 0 || frame.first_cycle < first))
+          first = frame.first_cycle;
+      end
+      if (first != env.time_model.active_cycle)
+        tb_log::error($sformatf("rx%0d: first beat after reset taken in cycle %0d, expected %0d", p,
+                                first, env.time_model.active_cycle));
+    end
+  endtask
+
+  // Wait until the cycle before the first cycle out of reset has begun
+  task wait_before_active();
+    while (env.sys.cycle + 1 < env.time_model.active_cycle) @(posedge env.sys.clk);
+  endtask
+
+  // Assert reset while a counter read is in progress. The master keeps the transfer up, so the
+  // slave starts it again in the first cycle and returns the counter's reset value.
+  task reset_during_counter_read(ref tb_frame list[$]);
+    bit [31:0] value = 32'hFFFF_FFFF;
+    longint done_cycle = -1;
+    longint reset_cycle;
+    int egress = 2 % NUM_PORTS;
+    bit [15:0] address = 16'h1000 + 16'(egress) * 16'h100 + 16'(19 * 8);
+    fork
+      begin
+        env.apb.read(address, value);
+        done_cycle = env.sys.cycle;
+      end
+    join_none
+    repeat (2) @(posedge env.sys.clk);
+    env.assert_reset();
+    reset_cycle = env.sys.cycle;
+    prepare_rx(list, 1, 0);
+    repeat (8) @(posedge env.sys.clk);
+    env.release_reset();
+    while (done_cycle < 0) @(posedge env.sys.clk);
+    if (done_cycle < reset_cycle)
+      tb_log::error("resets: the counter read ended before the reset, so it did not cross it");
+    else if (done_cycle < env.time_model.active_cycle)
+      tb_log::error($sformatf("resets: the counter read ended in cycle %0d, in reset", done_cycle));
+    if (value != 0)
+      tb_log::error($sformatf("resets: TX_FRAMES of port %0d read %08h across the reset, expected 0",
+                              egress, value));
+  endtask
+
+  // Pulse reset briefly, then start a register write in the first cycle out of reset
+  task reset_pulse_then_write(ref tb_frame list[$]);
+    env.assert_reset();
+    prepare_rx(list, 0, 0);
+    @(posedge env.sys.clk);
+    env.release_reset();
+    wait_before_active();
+    env.apb.write(16'h0010, 32'h0BAD_F00D);
+    check_reg(16'h0010, 32'h0BAD_F00D, "SCRATCH written in the first cycle after reset");
+    env.apb.write(16'h0010, 32'h0);
+  endtask
+
+  // Assert reset while a write is in progress, which the slave then starts again after reset
+  task reset_during_write(ref tb_frame list[$]);
+    longint done_cycle = -1;
+    fork
+      begin
+        env.apb.write(16'h0010, 32'h1234_5678);
+        done_cycle = env.sys.cycle;
+      end
+    join_none
+    env.assert_reset();
+    prepare_rx(list, 1, 1);
+    repeat (3) @(posedge env.sys.clk);
+    env.release_reset();
+    while (done_cycle < 0) @(posedge env.sys.clk);
+    if (done_cycle < env.time_model.active_cycle)
+      tb_log::error($sformatf("resets: the write held across reset ended in cycle %0d, in reset",
+                              done_cycle));
+  endtask
+
+  // A cut-through jumbo frame to a slower egress, then at once a cut-through frame of the same
+  // ingress to another port, which needs the second tap reader
+  task ct_second_tap();
+    int ingress = 0;
+    int slow = 1;
+    int other = 2;
+    int rounds = 0;
+    tb_frame second[$];
+    tb_frame jumbos[$];
+    tb_frame followers[$];
+    setup();
+
+    // Port 1 runs at 0.34 ns a byte, slow enough to trail a 9,600-byte frame and fast enough
+    // for its rate bit
+    env.cfg.port[slow].byte_time = 40'h57_0A3D_70A4;
+    env.rx[slow].byte_time = env.cfg.port[slow].byte_time;
+    env.tx[slow].byte_time = env.cfg.port[slow].byte_time;
+    env.regs.write_port(slow);
+    flow_for(ingress, env.catalog.get(0, 0, 9600, 0), slow, 7, FWD_CUT_THROUGH);
+    kinds(second, 1);
+    foreach (second[i]) flow_for(ingress, second[i], other, (i % 2) ? 7 : 1, FWD_CUT_THROUGH);
+    if (!env.cfg.rate_ok(0)) tb_log::error("ct_second_tap: the jumbo flow has no rate bit");
+
+    foreach (second[i]) begin
+      tb_frame jumbo = env.catalog.get(0, 0, 9600, 0);
+      tb_frame follower = second[i].copy();
+      if (second[i].length() > 1518 && i % 3 != 0) continue;
+      env.send(ingress, jumbo);
+      send_spaced(ingress, follower, 600);
+      jumbos.push_back(jumbo);
+      followers.push_back(follower);
+      rounds++;
+    end
+    report_progress("ct_second_tap sent");
+    env.drain();
+
+    // Each follower must start while its jumbo is still leaving, or the test missed its case
+    foreach (jumbos[i])
+      if (followers[i].captured && jumbos[i].captured && followers[i].tx_present_cycle >=
+          jumbos[i].tx_present_cycle + line_cycles(slow, jumbos[i].length()) - 8)
+        tb_log::error($sformatf("ct_second_tap: %s started after its jumbo had left",
+                                followers[i].describe()));
+
+    // Both frames of every pair cut through, none stomped
+    foreach (env.model.frames[i])
+      if (!env.model.frames[i].was_ct)
+        tb_log::error($sformatf("ct_second_tap: %s did not cut through",
+                                env.model.frames[i].describe()));
+    if (env.scoreboard.cut_through[slow] != rounds || env.scoreboard.cut_through[other] != rounds)
+      tb_log::error($sformatf("ct_second_tap: %0d and %0d frames cut through, expected %0d each",
+                              env.scoreboard.cut_through[slow], env.scoreboard.cut_through[other],
+                              rounds));
+    if (env.scoreboard.stomps[slow] + env.scoreboard.stomps[other] != 0)
+      tb_log::error("ct_second_tap: frames were stomped");
+    tb_log::info($sformatf("ct_second_tap: %0d pairs", rounds));
+  endtask
