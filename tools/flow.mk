@@ -23,7 +23,7 @@ elab-%:
 SYNTH_TOP := $(or $(UNIT),$(TOP))
 
 synth:
-	tools/synth.sh $(if $(UNIT),--unit) $(SYNTH_TOP) $(BUILD) $(OUT)/synth/$(BUILD)/$(SYNTH_TOP)
+	SYNTH_THREADS=$(JOBS) tools/synth.sh $(if $(UNIT),--unit) $(SYNTH_TOP) $(BUILD) $(OUT)/synth/$(BUILD)/$(SYNTH_TOP)
 
 # Layout of one unit at a reduced size, outside CI
 PNR_UNIT ?= hfg_booker

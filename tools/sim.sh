@@ -32,11 +32,34 @@ case "$simulator" in
       >"$dir/sim.log" 2>&1 || exit 1
     ;;
   verilator)
-    # Start every variable at a random value, not zero
-    verilator --binary --timing --assert --timescale "$timescale" -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j "${SIM_BUILD_JOBS:-2}" \
-      -Mdir "$dir/obj" --top-module "$top" -f "$filelist" >"$dir/build.log" 2>&1 || exit 2
-    "$dir/obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" \
+    # Line and branch coverage when COVERAGE_CONFIG names the file of exclusions
+    coverage_build=()
+    coverage_run=()
+    if [ -n "${COVERAGE_CONFIG:-}" ]; then
+      coverage_build=(--coverage-line "$COVERAGE_CONFIG")
+      coverage_run=(+verilator+coverage+file+"$dir/coverage.dat")
+      rm -f "$dir/coverage.dat"
+    fi
+    # With SIM_CACHE set, tests of one file list and top share one build, made by the first
+    objects="$dir/obj"
+    if [ -n "${SIM_CACHE:-}" ]; then
+      key=$(printf '%s %s %s' "$filelist" "$top" "${COVERAGE_CONFIG:-}" | md5sum | cut -c1-12)
+      objects="$SIM_CACHE/$top-$key"
+      mkdir -p "$SIM_CACHE"
+      exec 9>"$objects.lock"
+      flock 9
+    fi
+    if [ -n "${SIM_CACHE:-}" ] && [ -f "$objects/built" ]; then
+      echo "using the build in $objects" >"$dir/build.log"
+    else
+      # Start every variable at a random value, not zero
+      verilator --binary --timing --assert --timescale "$timescale" -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique -j "${SIM_BUILD_JOBS:-2}" "${coverage_build[@]}" \
+        -Mdir "$objects" --top-module "$top" -f "$filelist" >"$dir/build.log" 2>&1 || exit 2
+      touch "$objects/built"
+    fi
+    [ -z "${SIM_CACHE:-}" ] || flock -u 9
+    "$objects/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "${coverage_run[@]}" "$@" \
       >"$dir/sim.log" 2>&1 || exit 1
     ;;
   *)

@@ -60,7 +60,7 @@ done
 # Synthesize
 echo "synth $top: $build build, $(grep -c . "$out/sources.f") source lines, log in $out/synth.log"
 status=0
-gatesyn tools/synth.tcl "$top" "$out/sources.f" "$out" syn/constraints.sdc "$(nproc)" \
+gatesyn tools/synth.tcl "$top" "$out/sources.f" "$out" syn/constraints.sdc "${SYNTH_THREADS:-$(nproc)}" \
   "${libraries[@]}" 2>&1 | tee "$out/synth.log" |
   { grep --line-buffered -E '^(ERROR|Warning|Note)' | grep --line-buffered -v 'BASE-00[89]' || true; } || status=$?
 [ "$status" -eq 0 ] || fail "synthesis exited with $status"
