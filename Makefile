@@ -18,7 +18,7 @@ PYTHON := $(VENV)/bin/python
 
 include tools/flow.mk
 
-.PHONY: lint lists test elab mutants synth pnr formal formal-faults clean
+.PHONY: lint lists test elab coverage mutants synth pnr formal formal-faults clean
 
 lint: lists $(addprefix lint-,$(BUILDS))
 
@@ -33,6 +33,11 @@ elab: $(addprefix elab-,$(BUILDS))
 test: $(VENV)/ready
 	$(PYTHON) dv/scripts/run_tests.py --simulator $(SIM) --build $(BUILD) --jobs $(JOBS) \
 	  --out $(OUT) --tests "$(TESTS)"
+
+# Line and branch coverage of the RTL in Verilator, exclusions in dv/coverage.vlt
+coverage: $(VENV)/ready
+	$(PYTHON) dv/scripts/coverage.py --build $(BUILD) --jobs $(JOBS) --out $(OUT)/coverage \
+	  --tests "$(TESTS)"
 
 mutants: $(VENV)/ready
 	$(PYTHON) dv/mutants/run.py --simulator $(SIM) --jobs $(JOBS) --out $(OUT)
