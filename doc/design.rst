@@ -27,6 +27,10 @@ Units
      - Module
      - Job
      - State and RAMs
+   * - RX admission
+     - ``hfg_rx_admit``
+     - whole frames admitted per ingress port while fewer than eight are in flight
+     - a count and two flags per port
    * - ingress classifier
      - ``hfg_classifier``
      - per-port parser, header queues, lookup slots, flow table, rate bits, descriptors
@@ -42,7 +46,7 @@ Units
    * - egress slot booker
      - ``hfg_booker``
      - one calendar per port, window tables and trackers, release arbitration
-     - window table RAM and best-effort queue RAM per port
+     - window table RAM and two request queue RAMs per port
    * - egress launcher
      - ``hfg_launcher``
      - one launch port per egress with timed start, pacing, correction, FCS, stomp and drop
@@ -144,10 +148,51 @@ What passes between units
      - event records per port, PON late and skip pulses
      - one-cycle pulses
 
-The classifier and the cell buffer both number the frames of each ingress port from reset
+The classifier and the cell buffer both number the admitted frames of each ingress port from reset
 (``seq``, five bits). A frame is the beats from the first accepted beat after reset or after a
-``tlast`` beat, up to and including the next ``tlast`` beat, so both units give the same number to
-the same frame without exchanging it.
+``tlast`` beat, up to and including the next ``tlast`` beat. Admission passes or blocks whole
+frames, so both units see the same beats. A runt takes no number. The parser finds it at its last
+beat and raises ``class_buffer_runt`` in the next cycle, which is the cycle in which staging sees
+that beat from its RX register. Both units therefore skip the same frames and give the same number
+to the same frame without exchanging it.
+
+RX admission
+------------
+
+``hfg_rx_admit`` sits between the RX ports and both the classifier and the cell buffer. For each
+port it follows the frame boundaries of the accepted beats and counts the frames in flight. At a
+first beat it admits the frame if fewer than eight are in flight, and that decision holds for every
+beat of the frame. The count rises with an admitted first beat. It falls with
+``mode_admit_context_free``, which the mode selector pulses in the cycle after it takes a tail
+record, and with ``class_buffer_runt``. The decision reads only a registered room flag, so
+admission adds a gate and no register to the RX path, and the cut-through latency stays at
+23 cycles (``make test TESTS=top_latency``). A refused frame is reported as ``admit_drop`` one
+cycle after its first beat. The parser still sees its beats for ``RX_FRAMES``, ``RX_BYTES`` and
+``FCS_ERRORS``.
+
+Every per-frame store between RX and the tail outcome holds a subset of the frames in flight, so
+eight frames bound all of them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Holds a frame
+     - Depth
+   * - mode selector frame contexts
+     - from descriptor to tail record taken
+     - 8
+   * - staging frame table and writer results
+     - from first beat to tail record
+     - 8
+   * - header records and waiting overflow frames
+     - from key to lookup slot
+     - 4 records, overflow count up to 15
+
+The header queue can still fill when frames with a complete key arrive faster than one per ``N``
+cycles on a port. Such a frame becomes an overflow frame and gets a descriptor without a hit, which
+is a counted drop, so the queue needs no credit of its own. The overflow count never passes eight,
+and no descriptor is lost.
 
 Classifier
 ----------
@@ -156,6 +201,11 @@ Each port has a parser that reads the first beats of a frame, builds the key, de
 captures the correctionField. Headers wait in a queue of four records per port until their lookup
 slot. A slot counter gives port ``p`` every cycle ``c`` with ``c mod N = p``, and the arbiter
 fetches the next owner's request one cycle early, so the compare starts from flops.
+
+The parser pushes a header record only with the beat that completes the key. A frame whose last
+beat comes first is a runt. It gets no record and no ``seq``, and the parser pulses ``runt_drop``
+and ``class_buffer_runt`` in the next cycle. Frames that admission refuses reach the parser only
+for their byte and frame counts.
 
 The flow table keeps every key in flops. A lookup compares all entries with the key in parallel,
 encodes the lowest matching entry with a binary tree, reads its result from the result RAM and
@@ -180,12 +230,21 @@ header request leaves one cycle later. Every frame, asked or not, then runs thro
 decision pipeline that meets the header result at stage five, so every frame is decided exactly
 five cycles after its descriptor and the cell buffer gets its header decisions in frame order.
 
-Each ingress port keeps eight frame contexts from the descriptor to the tail record. A tail record
-is paired with its context by ``seq``. The tail stage chooses the outcome, first reason first, and
-either sends a tail request with the exact length and ``earliest = tail + sf_latency`` or releases
-the frame's list through one release register, round-robin over ingress ports. The context queue
-also records, per egress, whether an earlier frame still heads for a store-and-forward booking,
-which blocks a cut-through request that could overtake it.
+Each ingress port keeps eight frame contexts from the descriptor to the tail record. Admission at
+RX lets at most eight frames of a port be in flight from the first beat to the tail outcome, so a
+context queue can never overflow, and the checker asserts that no descriptor finds its queue full.
+Descriptors and tail records of a port both come in frame order, so a tail record is paired with
+the oldest context without a compare, and the checker asserts that their ``seq`` values agree. In
+the cycle after a tail record is taken, ``mode_admit_context_free`` returns the frame's credit to
+admission. Tail records are taken at most one per port per cycle, so the credit is a single pulse.
+
+The tail stage chooses the outcome, first reason first, and either sends a tail request with the
+exact length and ``earliest = tail + sf_latency`` or releases the frame's list through one release
+register, round-robin over ingress ports. Each port has one tail request register. The booker takes
+every request within one round of the ingress ports and drops a frame itself when its queue is
+full, so a frame held for a full or stalled egress never holds the frames behind it. The context
+queue also records, per egress, whether an earlier frame still heads for a store-and-forward
+booking, which blocks a cut-through request that could overtake it.
 
 Cell buffer
 -----------
@@ -198,11 +257,11 @@ the RAMs have no write mask, and the last chunk of a frame is padded with zeros.
 Bank rotation
 ~~~~~~~~~~~~~
 
-The banks are shared by a fixed rotation, so no two ports ever meet on a bank and no arbitration
-is needed. The rotation has ``P = max(N, 8)`` positions and two phases. The phase toggles every
-cycle, starting at 0 after reset, and the step ``k`` advances modulo ``P`` after every phase-1
-cycle. In step ``k`` port ``p`` owns bank ``(p + k) mod P`` in each direction, and a position of 8
-or more owns no bank.
+Writes to the banks follow a fixed rotation, so no two writers ever meet on a bank. Reads are
+granted step by step, with the owner of the rotation first. The rotation has ``P = max(N, 8)``
+positions and two phases. The phase toggles every cycle, starting at 0 after reset, and the step
+``k`` advances modulo ``P`` after every phase-1 cycle. In step ``k`` port ``p`` owns bank
+``(p + k) mod P`` in each direction, and a position of 8 or more owns no bank.
 
 .. list-table::
    :header-rows: 1
@@ -212,22 +271,33 @@ or more owns no bank.
      - Read side
    * - phase 0
      - each writer presents at most one chunk for its bank, and the bank mux registers it
-     - the bank performs the read sampled in the previous phase-1 cycle
+     - the bank performs the read chosen in the previous phase-1 cycle, and each reader sees
+       whether its request won
    * - phase 1
      - the bank performs the registered write
-     - each reader presents at most one cell number for its bank, and the bank mux registers it
+     - each reader holds one request (bank and cell), and the bank array chooses one request per
+       bank and registers it
+
+A bank gives its read slot to its owner whenever the owner asks for it, and otherwise to the first
+reader that asks in port order from the owner on. The priority mask of every bank for the next step
+is registered at the step change, so the choice starts from flops. A reader asks for one bank per
+step and therefore wins at most one. The winning port travels with the read, and the data returns
+to that reader in the write-phase cycle of the next step, two cycles after its grant.
 
 The writer registers a chunk out of staging one cycle before its bank slot, and the bank mux
 registers it again before the RAM, so neither the 32:1 staging mux nor the port mux shares a cycle
-with a RAM access. Read data returns three cycles after the read-phase cycle that sampled the
-request. Each port owns every bank once per ``2P`` cycles in each direction, which gives 256 bytes
-per 18 cycles (48 Gb/s) in the large build against at most 8 bytes per cycle at the port. The wait
-for one bank is at most ``2P - 1`` cycles.
+with a RAM access. Each port owns every bank once per ``2P`` cycles in each direction, which gives
+256 bytes per 18 cycles (48 Gb/s) in the large build against at most 8 bytes per cycle at the port.
+The wait of a writer for one bank is at most ``2P - 1`` cycles. A reader reads at most one chunk
+per step (16 bytes per cycle), from its own bank or from any bank whose owner does not ask for it.
 
 Staging and writers
 ~~~~~~~~~~~~~~~~~~~
 
-Each ingress port has a staging FIFO of 32 chunks in flops. RX is registered once and each beat is
+Each ingress port has a staging FIFO of 32 chunks in flops. Staging stays in flops because in one
+cycle it can take an RX beat write, the writer's chunk read and a beat read by each of the two tap
+readers, all at different chunks, and the ASAP7 macros have at most one read port. Its 8,192 data
+bits per port make 73,728 flops in the large build. RX is registered once and each beat is
 written into its chunk as it arrives. Every frame starts in a new chunk. A chunk leaves staging, in
 order and at most one per cycle, once it is full or holds the last beat, the writer has written or
 skipped it, the frame's header decision has arrived and, for a cut-through frame, the tap has taken
@@ -236,10 +306,17 @@ all its beats or is discarding.
 The writer starts a frame in the first bank it owns once the frame's first chunk is staged, and
 then writes one chunk per step. It writes speculatively, before the header decision. It keeps one
 spare cell allocated ahead of need, which becomes the head of the next frame or the next cell of
-the current one, and writes the link from the previous cell when it takes it. A frame table of 16
+the current one, and writes the link from the previous cell when it takes it. A frame table of 8
 entries per port holds each frame's result until its decision and tail are known, and the tail
 record leaves once the writer's link writes are done. The writer stops storing a frame and has its
 cells released on a cut-through decision, a staging overflow, an empty free list or a 301st chunk.
+
+A runt has at most three beats, so it lies inside its first chunk, which is the newest in staging.
+When ``class_buffer_runt`` arrives with its last beat, staging drops that beat, invalidates the
+chunk, steps the allocation pointer back and frees the frame slot, and ``seq`` does not advance.
+The writer never takes the runt's chunk, because it is neither full nor last. A writer closes a
+frame that overflowed staging only after the frame's last beat, so it never moves past a frame that
+then turns out to be a runt.
 
 Taps
 ~~~~
@@ -251,7 +328,8 @@ decision, and an attach that finds no reserved reader is held for up to 32 cycle
 reservation arrives, and then dropped. A reader fetches a beat only once the RX side has written it.
 It faults when 31 of the 32 chunks are in use and the oldest waits only for its frame, or when its
 frame overflowed, so a slow follower never stalls the ingress port. A discard pulse or a fault makes
-the staging release the rest of the frame up to its last beat as it arrives.
+the staging release the rest of the frame up to its last beat as it arrives. A runt never reaches a
+tap reader, because it gets no header decision.
 
 Free list, links and drop walker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -276,15 +354,35 @@ Cell readers
 
 Each egress port has a cell reader. It takes read requests in departure order (a queue of two),
 walks each frame's list up to two cells ahead of reading with one link read outstanding, and feeds
-the chunks in frame order into a prefetch window. The window has a queue of two chunks per bank, of
-which only the oldest can be read, and 16 reorder slots. A chunk enters the window only when its
-bank queue has room and a slot is free, so the reader never reads a chunk it cannot hold. In the
-write-phase cycle of each step the reader looks at the bank its port owns and registers a request
-for the window chunk in that bank, which the bank sees in the read-phase cycle. Returned data fills
-its slot, and the slots empty in frame order into one output register. A cell is released when its
-last chunk moves into the output register, so releases follow list order. An idle reader presents
-a frame's first chunk at most ``2P + 10`` cycles after it takes the request, which the minimum
+the chunks in frame order into a prefetch window. The window has a queue of four chunks per bank
+and 64 reorder slots. A chunk enters the window only when its bank queue has room and a slot is
+free, so the reader never reads a chunk it cannot hold.
+
+In every read-phase cycle the reader prepares its request for the next step twice, once for a win
+of its pending request and once for a loss, and registers both. The answer arrives in the
+write-phase cycle and selects one of them. The reader asks for the bank it will own if that bank
+queue holds a chunk, because the owner always wins. Otherwise it asks for the oldest chunk at the
+head of a bank queue, found by comparing the slot numbers of the eight heads, which carry the
+pointer's wrap bit for this. After a win the reader asks for the same bank again only when no other
+bank queue holds a chunk. A request is always the head of its bank queue, because only a won
+request pops a queue.
+
+Returned data is written into the reorder slots in write-phase cycles, and the slots are read in
+frame order in read-phase cycles, so the 64 slots of 256 bits are a one-port RAM. A slot is read
+only when the output register is free or is being emptied, and the data is loaded into the
+register in the following write-phase cycle. A cell is released when its last chunk is read from
+the slots, so releases follow list order. The oldest chunk in the window reaches its slot at most
+``2P + 6`` cycles after it becomes the oldest, because the reader asks for it at the latest in the
+next step that owns its bank. An idle reader therefore presents a frame's first chunk at most
+``2P + 14`` cycles after it takes the request (32 cycles in the large build), which the minimum
 latency covers.
+
+The bank queues (576 bits), the slot tags (832 bits) and the full flags stay in flops. The choice
+reads the head and the next entry of all eight bank queues in the same cycle, and the delivery
+reads the tag at the delivery pointer while insertion writes another, which a one-port RAM could
+not serve. Every handshake output of the reader is also gated by the reset, because a reset that is
+low from power-up reaches the flops only at the first clock edge and the outputs must be quiet
+before it.
 
 RAM access budget
 -----------------
@@ -296,8 +394,13 @@ RAM access budget
      - Accesses
      - Budget
    * - each bank
-     - one write in every phase-1 cycle and one read in every phase-0 cycle, owned by the rotation
-     - exactly one access per cycle, no arbitration
+     - one write in every phase-1 cycle, owned by the rotation, and one read in every phase-0
+       cycle, chosen per step with the owner first
+     - exactly one access per cycle
+   * - reorder slots, per reader
+     - one write per returned chunk in phase-0 cycles, one read per delivered chunk in phase-1
+       cycles
+     - one access per cycle, writes and reads never in the same cycle
    * - link RAM
      - one write per cell stored, one read per cell read after the first, one read per cell freed
        by the walker
@@ -312,10 +415,9 @@ RAM access budget
    * - window table RAM, per port
      - one tracker read every two cycles in read slots, software writes in the other cycles
      - one access per cycle at most, and a software write waits at most one cycle
-   * - best-effort queue RAM, per port
+   * - request and departure queue RAMs, three per port
      - one pair written every second push, one pair read to refill the front
-     - writes at most every other cycle, so a refill read always finds a free cycle, and a request
-       is taken for a step at most every third cycle
+     - writes at most every other cycle, so a refill read always finds a free cycle
 
 Booker
 ------
@@ -342,10 +444,66 @@ have their end computed in two cycles beside the calendars and are offered in th
 cycles, unless the launcher could no longer meet them. Every header is answered exactly four cycles
 after it arrived, with a refusal when it was never taken.
 
-The protected queue and the departure queue hold eight entries each in flops. The best-effort queue
-holds 32 requests, two per word of a one-port RAM, with a two-entry front in flops, so its head is
-ready without a RAM read. A calendar that must drop a best-effort frame takes the request only in a
-cycle in which it holds the one release register that all calendars share round-robin.
+The two request queues (32 each) and the departure queue (128) are instances of ``hfg_ram_queue``.
+It holds its entries two per word of a one-port RAM, with a two-entry front in flops, so its head
+is ready without a RAM read. It writes a pair on every second push and refills the front with one
+read when the front runs empty, so the head of a busy queue is missing for one cycle in every two
+entries. While protected requests are queued but their head is still on its way from the RAM, the
+calendar starts nothing, so a best-effort request or a protected header never passes a protected
+tail in that cycle. The departure queue is deep enough to book every frame when its tail arrives,
+even behind a 9,600-byte frame at full load, so the request queues fill only when the launcher
+stops taking departures or a window holds the best-effort head.
+
+The intake takes a request whatever the queues hold, so no ingress ever waits for a full queue. It
+counts the requests already in the two intake stages with the queued ones, and drops the arriving
+request when its class has no room. The dropped frame's list goes into a queue of four per calendar,
+which empties through the one release register that all calendars share round-robin, a no-gap drop
+first. Only while this queue is full does the intake stop.
+
+Late requests
+~~~~~~~~~~~~~
+
+Booking times are 52 bits over 2^28 ns and are compared wrap-aware, so a queued request whose
+``earliest`` lies more than 134 ms in the past would compare as future. Each request queue has an
+``hfg_queue_age`` beside it, which keeps two bits per entry in queue order and counts the changes
+of bit 16 of the LT nanoseconds since the push, up to two. The earliest time of a request lies
+less than 2^16 ns after its push, because ``SF_LATENCY`` is below 2^16 ns, so after two changes it
+has surely passed. A step that takes a late head uses LT of the previous cycle, less the PTP gap
+where it applies, in place of ``earliest``, which gives the same booking as the true value. The
+window release of a held best-effort request and its no-gap deadline are kept as sticky flags, set
+when LT first passes them. The calendar compares no departure start after the push, and the
+launcher judges the starts it takes. The booker testbench checks ``hfg_queue_age`` at a 16-bit
+time, where half the range passes in a few thousand cycles, and runs the calendars across more
+than half the range with requests held.
+
+Flops and RAMs
+~~~~~~~~~~~~~~
+
+Every array of the booker and the mode selector that is larger than 4,096 bits and needs one read
+and one write per cycle is a RAM behind ``hfg_ram_sp``: the two request queues of each calendar
+(16 words of 640 bits each), its departure queue (64 words of 532 bits) and the window table.
+These arrays stay in flops (widths of the large build):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Reason
+   * - frame contexts, per ingress port
+     - 8 x 149
+     - below 4,096 bits, and every entry's egress and state are read in each cycle to block a
+       cut-through request that could overtake an earlier frame
+   * - front and waiting entry of each RAM queue
+     - 3 x 320 or 3 x 266
+     - the head is read in every cycle without a RAM access, and an entry waits for its partner
+       before a pair is written
+   * - dropped lists, per calendar
+     - 4 x 25
+     - below 4,096 bits
+   * - age marks, per request queue
+     - 32 x 2
+     - every entry advances in the same cycle
 
 Windows
 ~~~~~~~
@@ -356,9 +514,18 @@ and software writes take the other cycles, so the one-port RAM never sees a read
 together. The tracker follows the calendar's horizon, ``max(now + min_latency, next-free)``, and
 keeps the current window, the next one and one more read ahead, with the end of the last window it
 passed. For each window it precomputes the start less the guard band and the start less the guard
-band and one period, so the calendar loop only compares. A commit reads entry 0 of the admin half
-and is checked only after every best-effort booking already under way has updated the next-free
-time. The window check compares every candidate start with the current and the next window in the
+band and one period, so the calendar loop only compares.
+
+A commit walks the admin half through the read slots, one entry per slot, so the walk needs no
+RAM port of its own and no search. The data of each read is compared in the next cycle with the
+cycle time and with the stop of the entry before it, and a failure sets a flag that refuses the
+commit at the end of the walk. Entry 0 also gives the first new window for the lead check, which
+runs in the cycle after the last data and therefore after every best-effort booking already under
+way has updated the next-free time. The tracker fetches no oper entry during the walk and offers
+the calendar no windows, so best-effort requests wait. A full table of 64 entries takes
+129 cycles.
+
+The window check compares every candidate start with the current and the next window in the
 candidate cycle. Its bounds are prepared one stage early with the PTP gap moved into them, which
 keeps the adds off the next-free loop. A held best-effort request is retried once LT plus the
 launcher set-up time reaches the end of the window that held it.
@@ -375,14 +542,28 @@ three-cycle set-up rule covers.
 
 The start compare runs a cycle ahead. The full-width order of the head's start and the next
 departure's start against the next cycle's LT is registered, so the launch decision waits only for a
-short compare of the low bits, which is exact while the target is less than 128 ns ahead. The guard
-compare counts a limit as past only while it lies less than a quarter of the booking time range
-behind LT. An open limit (start + 2^51 - 1) lies just under half a range after its start, so a plain
-wrap-aware compare against an LT still before the start would take it for a past limit and drop the
-frame. The pacer keeps the due times of the next two beats at 2^-40 ns, rounds them up to 2^-24 ns
-and tests them against the next cycle's LT in the same way. The port buffers four stored chunks and
+short compare of the low bits, which is exact while the target is less than 128 ns ahead. A target
+counts as ahead only while it lies less than a quarter of the booking time range ahead, and as past
+otherwise. The guard limit goes through the same compare.
+
+Lateness is sticky, because the wrapped compare turns a departure that waits through a long MAC
+stall back into a future one after three quarters of the range. The compare keeps a flag for the
+head that holds it past until it retires. A scan visits one queue slot per cycle, compares its
+start and guard limit with LT and sets a sticky flag per slot, and the next head brings its flags
+into the compare when it moves up. Every slot is visited within four cycles, far inside the quarter
+range. At intake the launcher marks a guard limit that lies a quarter range or more after its start
+as open (the calendar writes start + 2^51 - 1 when no window lies ahead), and an open limit never
+drops a frame.
+
+The pacer keeps the due times of the next two beats at 2^-40 ns, rounds them up to 2^-24 ns and
+tests them against the next cycle's LT in the same way. The port buffers four stored chunks and
 a window of four tap beats, of which it presents the two oldest, with the newest straight from the
 tap.
+
+Each launch port keeps its four departure slots (1,112 bits in the large build), four stored chunks
+(1,028 bits) and four tap beats (296 bits) in flops. None of them reaches the 4,096 bits from which
+the RAM wrapper maps to a macro, and the departure slots are read in five places in every cycle
+(head copy, next head, read request, attach and scan), which a one-port RAM could not serve.
 
 The correction runs in two stages. The first sums the residence time as if the launch came in the
 next cycle, and the second keeps that sum only if the launch happened. The sum is added to the old
@@ -438,8 +619,10 @@ requester's valid, and they are the only time base outputs that are not register
 PON burst scheduler
 -------------------
 
-Each pattern is kept in flops with the start of its next burst in LT. A compare stage holds one
-48-bit arming compare per pattern. Selection uses an order matrix with one bit per pair of
+Each pattern is kept in flops with the start of its next burst in LT (2,960 bits in the large
+build). The flops stay, because every pattern is compared in every cycle, and the table is under
+the 4,096 bits at which arrays go behind the RAM wrapper. A compare stage holds one 48-bit arming
+compare per pattern. Selection uses an order matrix with one bit per pair of
 patterns, updated for one pattern in the cycle after its start is written, so the selection itself
 is a one-hot AND-OR of registered bits followed by the field multiplexer. Only one start is written
 per cycle. The advance adds the period over two cycles (fraction and low nanoseconds, then the carry
@@ -467,9 +650,11 @@ finish, then converts its base time through the register block's side of the con
 and reaches the booker in the cycle of PREADY with the base truncated to booking time.
 
 Each counter adds its events in a low part of 16 bits (24 bits for byte counters) and carries into
-the high part one cycle later, so no add is longer than the low part. The 216 port counters and the
-two PON counters of the large build (10,970 bits with their carries) are flops, because several
-counters of one port advance in the same cycle and a one-port RAM could not take them. The error
+the high part one cycle later, so no add is longer than the low part. ``RUNT_DROP`` takes a runt
+from the classifier and one from the mode selector in the same cycle, so its counter adds two. The
+225 port counters and the two PON counters of the large build (11,411 bits with their carries) are
+flops, because several counters of one port advance in the same cycle and a one-port RAM could not
+take them. The error
 pulses of all ports are ORed into the sticky error bits, where an event wins over a clear in the
 same cycle, and ``irq`` is registered from the enabled bits.
 
@@ -479,4 +664,5 @@ Reset
 ``rst_n`` enters a two-flop synchronizer that asserts at once and releases after two clock edges.
 Every control flop is reset. Data flops and RAMs are not, and no logic relies on their initial
 contents, because the free list starts from its fill counter, the flow table from its valid bits
-and every queue from its count.
+and every queue from its count. Admission clears its counts and frame state, so the first accepted
+beat after reset starts an admitted frame.

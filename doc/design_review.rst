@@ -2,7 +2,8 @@ Design review
 =============
 
 The architecture was reviewed before the RTL was written, by reviewers who had not written it and
-who worked concrete cases through it. A second reading of the plan added cases 11 to 15. Each row
+who worked concrete cases through it. A second reading of the plan added cases 11 to 15, and a code review of
+the RTL added cases 16 to 25. Each row
 gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it. Test names are those of ``dv/tests.list``.
 
@@ -45,15 +46,15 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
        contains the candidate start and the one after it.
      - ``booker_unit`` (jumbo best-effort frame just before a window with protected frames booked
        in it, backlog released after a window); the booker checker's assertion that no best-effort
-       booking ends after its window start minus the guard band
+       booking ends after its window start minus the guard band; ``top_window_jumbo``
    * - 4
      - A Sync booked right after a 64-byte frame met a busy MAC, so its correction was 1.0 ns
        short, and a best-effort frame could run one period past its guard band.
      - serious
      - A PTP event frame starts at least one period plus a MAC margin after the previous booking
        ends. The best-effort window test subtracts one more period.
-     - ``booker_unit`` (PTP start rule). The top-level test of back-to-back 64-byte frames each
-       followed by a Sync at 95 % load is not built yet and is listed as a known issue.
+     - ``booker_unit`` (PTP start rule); ``top_sync_load`` (back-to-back 64-byte frames each
+       followed by a Sync at 95 % load on every port, every correction checked)
    * - 5
      - An unpaced cut-through follower drained the tap of a 25G-to-25G frame and stomped every
        frame over about 2 KB.
@@ -75,8 +76,8 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
      - serious
      - The time base keeps every port's byte time scaled by the frequency word, rounded up, and
        recomputes it when the frequency word or a byte time changes.
-     - ``regs_unit`` (scaled byte time after a frequency word change). The sweep at 95 % load is
-       not built yet and is listed as a known issue.
+     - ``regs_unit`` (scaled byte time after a frequency word change); ``top_correction``
+       (frequency word swept over +-200 ppm with the ports idle at each change, 95 % load between)
    * - 8
      - Before an admin table switch the window test saw only old windows, so a best-effort jumbo
        booked just before the switch took part of the first new window.
@@ -84,7 +85,7 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
      - While a switch is pending the tracker presents old windows that start before the switch time,
        then new ones. A commit with too short a lead is refused with a sticky error.
      - ``booker_unit`` (admin table switch while frames are booked, a best-effort jumbo spanning
-       the switch time, and a commit with too short a lead)
+       the switch time, and a commit with too short a lead); ``top_window_switch``
    * - 9
      - The cut-through rate rule was inverted, so a frame to a faster egress was stomped although
        store-and-forward would deliver it.
@@ -110,9 +111,9 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
      - Short frames from eight ports that all start in bank 0 need one read per 18 cycles each and
        cannot be read at the rate at which the calendar books them, so launches slip.
      - serious
-     - No fix yet. Readers borrowing unused bank slots and read-slot reservation at booking are the
-       planned cure. The case is listed as a known issue.
-     - ``cell_buffer_read_same_bank``, listed as a known failing test
+     - A bank's read slot goes to its owner when the owner asks, and otherwise to the next asking
+       reader in port order, so the rotation is only a priority (case 20).
+     - ``cell_buffer_read_same_bank``, ``top_same_bank``
    * - 13
      - Best-effort header requests at 0.525 per cycle to one calendar starved a protected
        store-and-forward tail request.
@@ -128,9 +129,8 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
      - Each ingress has two tap readers with their own read pointers. A chunk is freed only when
        every reader of its frame and the writer are done with it. Cut-through is not requested when
        no tap reader of the ingress is free.
-     - Not run yet. ``top_ct_rates`` covers cut-through between ports of different byte times with
-       spaced frames only. A test of a jumbo to a slower egress followed at once by a cut-through
-       frame to another port is listed as a known issue.
+     - ``top_ct_second_tap`` (a 9,600-byte cut-through jumbo to a slower egress, followed at once
+       by a cut-through frame of the same ingress to another port, 41 pairs); ``top_ct_rates``
    * - 15
      - Byte times rounded up to 2^-24 ns made every booking 0.164 ppm long, so a port at full line
        rate gained backlog until the buffer overflowed after about 17 minutes.
@@ -138,3 +138,92 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
      - Byte times are held at 2^-40 ns, durations are computed at 2^-40 ns, and next-free keeps the
        remainder below 2^-24 ns and carries it into the next back-to-back booking.
      - ``booker_unit`` (long back-to-back run checked against exact arithmetic)
+   * - 16
+     - At 80 % random load, or with one TX MAC holding ``tready`` low, a protected tail request
+       that waited for a full protected queue behind a full departure queue held every later frame
+       of its ingress, whatever their egress.
+     - serious
+     - A calendar takes every tail request within N - 1 cycles and drops a frame whose class queue
+       already holds 32 requests, counted in ``QUEUE_FULL_DROP`` on the egress. A header request
+       that finds the departure queue full is refused. The departure queue holds 128 bookings, and
+       all three queues are in RAM.
+     - ``top_random_2``, ``top_tx_stall`` (100 us stall at 80 % load), ``booker_unit`` (full queues
+       behind a stalled launcher, other egress unaffected); the calendar checker's intake bound
+   * - 17
+     - Past eight frames of one ingress between descriptor and tail outcome, the mode selector's
+       context queue overflowed and dropped frames without a count.
+     - serious
+     - RX admission admits a frame at its first beat only while its ingress has fewer than eight
+       frames in flight. The mode selector returns a credit for every tail record it takes, so a
+       context is always free. A refused frame is ignored whole and counted in ``ADMIT_DROP``.
+     - ``top_random_2``, ``top_random_init``, ``top_runts``, ``rx_admit_unit``; the mode selector
+       checker asserts that no context is pushed into a full queue
+   * - 18
+     - A queued or held best-effort request older than half the booking time range (134 ms, behind
+       a stalled MAC) compared as a future time, was booked about 100 ms ahead and moved next-free
+       there.
+     - serious
+     - Each queue entry carries age marks, so an earliest time once passed stays passed, and a late
+       head is booked from LT. The window release and the no-gap deadline of a held request are
+       sticky.
+     - ``booker_unit`` (LT moved 168 ms with requests held; the age compare at a 16-bit time width
+       past half the range)
+   * - 19
+     - After a TX stall of more than half the booking range, a held departure compared as up to 134
+       ms in the future and waited again, and a best-effort frame whose guard limit had long passed
+       would have been sent into a window.
+     - serious
+     - A time a quarter range or more ahead of LT counts as passed, and a start or guard limit once
+       passed stays passed until its frame leaves. An open guard limit is marked at intake.
+     - ``launcher_unit`` (the compare at 14 bits over more than a whole range, LT moved 250 ms
+       while TX is held, a departure 150 ms old at intake)
+   * - 20
+     - Short frames that share a start bank were read at 0.64 of line rate, because a reader could
+       read a bank only in its own step.
+     - serious
+     - Readers borrow read slots that the owner leaves idle and ask for one bank per step, with
+       four-chunk bank queues and 64 reorder slots. A backlog of one-bank frames drained on more
+       than five egress ports at once still reads below line rate, which the specification states.
+     - ``cell_buffer_read_same_bank``, ``cell_buffer_read_bank_bound``, ``top_same_bank``,
+       ``top_full_load``; ``cell_buffer_read_bank_backlog`` shows the stated limit and is listed as
+       known failing
+   * - 21
+     - One-beat and short runts back to back at one beat per cycle each took a sequence number and
+       a header record, outran the lookup slots, and past 63 waiting frames a descriptor was lost.
+       The 16-frame staging limit was only asserted.
+     - serious
+     - A frame that ends before its flow key is complete is dropped at its last beat in classifier
+       and staging alike, gets no sequence number and is counted in ``RUNT_DROP``. With admission,
+       the header queue overflow count and the staging frame slots cannot overflow.
+     - ``top_runts``, ``cell_buffer_runts``, ``rx_admit_unit``
+   * - 22
+     - With reset low from power-up and no falling edge, the cell readers' handshake outputs were
+       active in the first cycle of reset.
+     - minor
+     - Every handshake output of a reader is held off by the reset.
+     - ``cell_buffer_reset_at_start``, ``top_random_init``, ``top_resets``
+   * - 23
+     - A window table whose entries overlapped, were out of order or ended after the cycle time was
+       accepted, because a commit read only entry 0.
+     - serious
+     - A commit reads every admin entry through the tracker's read slots and compares each with the
+       cycle time and the entry before it. A bad table is refused with ``COMMIT_REFUSED`` and its
+       sticky error, and the commit lead rule counts the walk.
+     - ``windows_unit``, ``top_window_faults``
+   * - 24
+     - The testbench model allowed a set of outcomes for best-effort frames near protected windows
+       instead of predicting one, so a frame sent into a guarded window or dropped for the wrong
+       reason could pass.
+     - serious
+     - The model keeps the window tables, predicts holds, retries and no-gap drops, and checks
+       every best-effort frame on the wire against every window less the guard band. Protected
+       frames on a free calendar are checked on their exact departure cycle.
+     - ``top_window_jumbo``, ``top_window_switch``, ``top_window_rollover``, ``top_window_step``,
+       ``top_sync_load``
+   * - 25
+     - The large build had 338,240 registers, most of them in staging, reorder slots and queues.
+     - moderate
+     - Reorder slots and the protected, best-effort and departure queues moved into RAM, and the
+       staging frame tables were halved. Staging data and flow keys stay in flops because they need
+       more than one read per cycle.
+     - ``make synth`` per unit, figures in the README

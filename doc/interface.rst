@@ -338,8 +338,13 @@ ingress count on the ingress port, and counters marked egress on the egress port
    * - Situation
      - Outcome
      - Counter
-   * - descriptor without a hit (no entry matches, the frame ends before its key is complete, or
-       the header queue overflowed)
+   * - eight frames of the ingress port in flight at the first beat (see Admission)
+     - ignored whole
+     - ``ADMIT_DROP`` (ingress)
+   * - last beat before the flow key is complete
+     - dropped at its last beat
+     - ``RUNT_DROP`` (ingress)
+   * - descriptor without a hit (no entry matches, or the header queue overflowed)
      - dropped at its tail
      - ``LOOKUP_MISS`` (ingress)
    * - flow mode drop
@@ -366,7 +371,7 @@ ingress count on the ingress port, and counters marked egress on the egress port
    * - no free cell while storing, or staging overflow
      - dropped at its tail
      - ``NO_CELL_DROP`` or ``OVERFLOW_DROP`` (ingress)
-   * - best-effort tail queue of the egress full
+   * - tail queue of the frame's class at its egress full (see Queues)
      - dropped when the calendar takes the request
      - ``QUEUE_FULL_DROP`` (egress)
    * - best-effort frame with no fitting gap in one schedule cycle
@@ -384,7 +389,27 @@ A dropped frame's cells are released. Some counters do not follow the first-row 
 ``NO_CELL_DROP`` counts every frame that ran out of cells, unless it was granted cut-through, and
 ``OVERFLOW_DROP`` counts every frame that overflowed staging, even when an earlier row also
 applies. ``STORE_FORWARD`` counts the frame when the calendar takes its request, so a frame dropped
-on a full best-effort queue is counted there too.
+on a full queue is counted there too.
+
+Admission
+~~~~~~~~~
+
+Each ingress port admits a frame at its first beat while fewer than eight frames of the port are in
+flight. A frame is in flight from the cycle its first beat is accepted until its tail outcome is
+decided, and a frame admitted in cycle ``c`` counts from cycle ``c + 1``. A frame that finds eight
+frames in flight is ignored whole. It gets no sequence number, no lookup and no cell, and it is
+counted once in ``ADMIT_DROP``, one cycle after its first beat. Its beats are still accepted, and
+it is counted in ``RX_FRAMES``, ``RX_BYTES`` and ``FCS_ERRORS`` like any received frame.
+
+A frame whose last beat comes before its flow key is complete (see Parsing) is a runt. It is
+dropped at its last beat. It gets no sequence number, no descriptor and no cell, and it is counted
+once in ``RUNT_DROP``, one cycle after its last beat. A runt stops counting as in flight two cycles
+after its last beat, so a frame that starts then is admitted if nothing else holds its port.
+
+A frame leaves flight a few tens of cycles after its last beat, so frames of 64 bytes or more at
+25 Gb/s are not refused. Frames with a complete
+key that arrive faster than one per ``N`` cycles can fill the eight places of their port, and the
+next frame of the port is then refused until one leaves.
 
 Parsing
 ~~~~~~~
@@ -427,9 +452,8 @@ The parser applies these rules:
      - 30 to 37
 
 The flow key is ``{ingress port, DA, outer VID, EtherType}``, with a VID of 0 for an untagged frame.
-A frame whose last beat comes before its key is complete is a short frame. It gets no hit, and
-its PTP status is clear. If a frame ends inside its correctionField, the missing bytes count as
-zero.
+A frame whose last beat comes before its key is complete is a runt and is dropped at once (see
+Admission). If a frame ends inside its correctionField, the missing bytes count as zero.
 
 Flow lookup
 ~~~~~~~~~~~
@@ -440,7 +464,7 @@ the forwarding mode and ``MAX_LEN``.
 
 Lookups start in fixed slots. Count cycles from the first cycle after reset, starting at 0. Port
 ``p`` owns the cycles ``c`` with ``c mod N = p``. A frame's header is ready in the cycle after the
-beat that completes its key, or after its last beat for a short frame. The frame starts its lookup
+beat that completes its key. The frame starts its lookup
 in the first slot of its port at or after that cycle, once every earlier frame of the port has
 started. Its descriptor follows exactly 3 cycles after the slot. So the block decides at most one
 frame per cycle, and a port's wait never depends on the load of other ports.
@@ -463,7 +487,8 @@ so in normal traffic a port never waits behind itself. Faster frames (fragments,
 frames at the full rate of the interface) wait in a queue of four header records per port. A frame
 whose port holds four records, or still has earlier overflow frames waiting, in the cycle of the
 beat that completes its key becomes an overflow frame. It keeps its place in frame order and gets a
-descriptor without a hit, so it is dropped and counted in ``LOOKUP_MISS``.
+descriptor without a hit, so it is dropped and counted in ``LOOKUP_MISS``. Every admitted frame
+that is not a runt gets exactly one descriptor, because admission bounds the overflow frames.
 
 A ``FLOW_COMMIT`` write replaces one entry in one step, so a lookup sees either the whole old entry
 or the whole new one, rate bit included, never a mix. If the PREADY of the ``FLOW_COMMIT`` write is
@@ -577,6 +602,14 @@ when a cut-through frame trails its RX side by more than 30 of the 32 staging ch
 or when its frame overflowed staging. The fault keeps the ingress port from stalling, and it is
 counted once in ``TAP_FAULT`` of the ingress port.
 
+An egress MAC that holds ``tx_tready`` low in the middle of a cut-through frame makes the frame
+trail its RX side. While the ingress port keeps receiving, the tap faults once the frame trails by
+more than 30 chunks, so the port loses no frame to a staging overflow. The frame is then stomped if
+it was launched before the fault, and dropped if not, as after any tap fault. Later frames of the
+ingress port are stored, decided and booked as usual meanwhile, because their chunks reach the
+banks while the trailing frame still holds its own. If the ingress port receives nothing more, the
+frame does not fault and leaves when the MAC takes beats again.
+
 A cut-through frame with the FCS error flag on its last beat is dropped before launch if the last
 beat was accepted four or more cycles before the launch cycle. Its booking then stays idle. If the
 last beat is accepted at or after the launch cycle, the frame is stomped. In between, either
@@ -595,6 +628,22 @@ A store-and-forward frame is booked once its last beat has been written to the b
 ``earliest = tail + SF_LATENCY``, where ``tail`` is LT in the cycle its last beat was accepted.
 Its first beat leaves on the first cycle whose LT is at or after its booked start. Later beats
 follow as fast as the MAC takes them, one per cycle while chunks are available.
+
+The tail records of an ingress port are decided in frame order, and the tail request of a frame
+goes to its egress calendar. The calendar takes the request at most ``N - 1`` cycles after it is
+presented, whatever its queues hold, while fewer than four of its dropped frames wait for release
+(see Queues). So a frame waits at most ``N - 1`` cycles for the tail request of the frame ahead of
+it on the same ingress port, whatever the egress ports of the two frames. A TX MAC that holds
+``tx_tready`` low therefore costs frames to its own port only.
+
+Count the cycles from the one in which the mode selector takes the tail record. Its request reaches
+the calendar in cycle 1 and is taken by cycle ``N``. When the calendar has nothing else to serve,
+a protected request is decided at most ``N + 6`` cycles after the tail record is taken, and a
+best-effort request at most ``N + 7`` cycles after it (15 and 16 in the large build). Each
+protected request or header that the calendar takes first adds two cycles. The tail record follows
+the frame's last beat and its header decision, so set ``SF_LATENCY`` to at least ``MIN_LATENCY``
+plus the time from the last beat to the booking decision. With the reset values (192 ns and
+96 ns) the decision may come up to 96 ns after the last beat.
 
 Booking
 -------
@@ -695,17 +744,41 @@ Queues
      - Entries
      - When full
    * - protected tail requests
-     - 8
-     - the request waits at the mode selector
+     - 32
+     - the arriving request is taken and its frame is dropped
    * - best-effort tail requests
      - 32
-     - the frame is dropped and counted in ``QUEUE_FULL_DROP``
-   * - departures
-     - 8
-     - the calendar starts no request
+     - the arriving request is taken and its frame is dropped
+   * - departures booked ahead of the launcher
+     - 128
+     - the calendar starts no request, and tail requests wait in their queues
+   * - dropped frames waiting for their cells to be released
+     - 4
+     - the calendar takes no tail request
 
-The counts include requests still in the calendar's intake. A best-effort request is taken for a
-step at most every third cycle. Protected frames are never dropped by a calendar.
+A calendar drops a frame in the cycle it takes the frame's tail request, when the queue of the
+frame's class and the requests of that class in the calendar's two intake stages already number 32.
+The frame is counted in ``QUEUE_FULL_DROP`` of its egress and its cells are released. The calendar
+books its queued requests one every two cycles (a best-effort request at most every third cycle)
+while the departure queue has room, and a best-effort head that waits out a window holds the
+best-effort queue behind it. So a request queue fills only while 128 departures wait for the
+launcher, which holds four more and sends one, or while best-effort requests wait out a window. An
+egress holds up to 133 booked frames and 32 waiting requests of each class before it drops a frame.
+At an egress load of at most 100 %, this covers short frames that arrive at line rate for as long
+as one 9,600-byte frame takes to leave (about 110 frames of 64 bytes).
+
+A header request that finds the departure queue full is not taken and is refused, so its frame
+continues as store-and-forward. While a TX MAC holds ``tx_tready`` low, the launcher's queue, then
+the departure queue and then the request queues of its port fill, and from then on every frame to
+the port is dropped at its tail until the MAC takes frames again.
+
+A request can wait in its queue for as long as the MAC holds TX. Booking times are compared
+wrap-aware over the 2^28 ns booking range, so a time more than half the range (134 ms) in the past
+could pass for a future one. The calendar therefore keeps a time once passed as passed. A queued
+request whose earliest time has passed is booked by the rules above with ``now`` in place of
+``earliest``, however long it has waited. A held best-effort request is released once its window
+end is reached and stays released, and it meets its no-gap deadline once LT reaches it, however
+long it is held after that.
 
 Protected windows
 ~~~~~~~~~~~~~~~~~
@@ -718,24 +791,29 @@ start of the cycle, and in repeat ``k`` it covers
     [B + k x C + start_i, B + k x C + stop_i)
 
 in LT. Both halves are empty after reset, and a port without windows books best-effort frames with
-no window test. A table must keep these rules, which the block does not check:
-
-* ``start_i < stop_i <= C`` and ``stop_i <= start_(i+1)``, so the windows are in order and never
-  overlap, across the cycle boundary too,
-* ``C`` is below 2^25 ns (33.5 ms),
-* every window starts at least 10 ns after the one before it, because the calendar moves on by one
-  window every two cycles and a denser table only delays best-effort bookings.
+no window test. The entries of a table must be in order and apart, with
+``start_i < stop_i <= C`` and ``stop_(i-1) <= start_i``, so the windows never overlap, across the
+cycle boundary too. The calendar checks this at commit. Windows may touch. ``C`` is below 2^25 ns
+(33.5 ms) by the width of its register. Every window should also start at least 10 ns after the
+one before it, because the calendar moves on by one window every two cycles. This is not checked,
+and a denser table only delays best-effort bookings.
 
 You write the admin half one entry at a time and commit it with a base time ``T`` in ToD through
 the window table registers, which convert ``T`` to LT with the ToD and LT of one cycle. There, an
 entry write or a commit while an earlier commit of the port is pending, and a count above the
-build's window entries, are refused with PSLVERR. The calendar answers a commit within four cycles
-of its PREADY. It refuses the commit, the tables stay as they were and ``COMMIT_REFUSED`` of the
-port and the sticky error of the same name are set, when:
+build's window entries, are refused with PSLVERR. The calendar reads the admin entries below the
+count one at a time, every other cycle, and answers a commit within ``2 x max(count, 1) + 2``
+cycles of its PREADY (130 cycles for a full table of the large build). Meanwhile the port's
+``WINDOW_STATUS`` bit is set. The calendar refuses the commit, the tables stay as they were and
+``COMMIT_REFUSED`` of the port and the sticky error of the same name are set, when:
 
 * the count is not zero and the cycle time is zero,
+* an entry ``i`` below the count has ``start_i >= stop_i`` or ``stop_i > C``, or starts before
+  entry ``i - 1`` stops,
 * the first new window, less ``GUARD_BAND`` and one period, starts before the calendar's next-free
-  time.
+  time when the entries have been read.
+
+Entries at and above the count are neither read nor checked.
 
 While a commit is checked, the calendar takes no best-effort request. After an accepted commit the
 port's windows are the old windows that start before ``T``, then the new windows from ``T`` on. An
@@ -743,18 +821,21 @@ old window that starts before ``T`` is kept whole even if it ends after ``T``, a
 made earlier keeps its time, so start the first new window after the last old one ends. The commit
 stays pending until the calendar's horizon reaches the first old window that starts at or after
 ``T``, and no later than when it reaches ``T``. The halves then change roles and you can write the
-next admin table. A commit of an empty table ends the windows at ``T``.
+next admin table. When the oper table is empty, as after reset, the halves change roles as soon as
+the commit is taken, and the new windows still begin at ``T``. A commit of an empty table ends the
+windows at ``T``.
 
 A commit is never refused for its lead when
 
-    T + start_0 - GUARD_BAND - period >= t_commit + SF_LATENCY + 13 x (9,600 + overhead) x B'
+    T + start_0 - GUARD_BAND - period >= t_commit + SF_LATENCY + 133 x (9,600 + overhead) x B'
 
-where ``t_commit`` is LT when the commit reaches the calendar, because at most 13 bookings (eight
-queued, four in the launcher and one leaving) can lie ahead of LT. At 25GbE with the reset registers
-this is a lead of 40.2 us, so give the first new window a lead of at least 41 us plus the guard
-band, and keep ``T`` less than 2^25 ns ahead of LT. A shorter lead is accepted whenever the port's
-bookings leave room. A change of ``GUARD_BAND`` applies to windows that the calendar reads
-afterwards, at most three windows later.
+where ``t_commit`` is LT when the calendar has read the entries, at most 130 cycles after the
+commit reaches it, because at most 133 bookings (128 queued, four in the launcher and one leaving)
+can lie ahead of LT. At 25GbE with the reset registers and a full table this is a lead of 410 us
+from the commit, so give the first new window a lead of at least 410 us plus the guard band, and
+keep ``T`` less than 2^25 ns ahead of LT. A shorter lead is accepted whenever the port's bookings
+leave room. A change of ``GUARD_BAND`` applies to windows that the calendar reads afterwards, at
+most three windows later.
 
 A best-effort booking ``[start, end)`` passes the window test when, for the first window ``[a, b)``
 with ``b > start``,
@@ -774,103 +855,52 @@ no gap in a whole schedule cycle. It is then dropped and counted in ``NO_GAP_DRO
 pending switch the longer of the two cycle times is used. A frame longer than every gap of the
 schedule is therefore dropped about one cycle time after it reaches the head of the queue.
 
+A held request is tried again in cycle ``c + 1``, where ``c`` is the first cycle in which LT plus
+three increments is at or after ``b``, and decided in cycle ``c + 3``. Each protected request or
+header that the calendar takes first delays the decision by two cycles, and a step in progress by
+one. The no-gap deadline is the end of the window that first held the request plus the cycle time.
+The request is dropped at the first retry that fails because of a window ending at or after the
+deadline, or that fails once LT has reached the deadline. After a held request is booked or dropped
+in cycle ``s``, the next best-effort request of the queue is decided no earlier than cycle
+``s + 3`` and, when no protected request or header is taken first, no later than ``s + 5``. After a
+drop it also waits until the release register has taken the dropped frame's list.
+
 Every departure carries a guard limit. For a best-effort booking with a window ``[a, b)`` ahead of
 it, the limit is ``a - GUARD_BAND - (length + overhead) x B'`` rounded down to 2^-24 ns, which is at
 least ``start + period``. Protected bookings, and best-effort bookings with no window ahead, get a
 limit that never fires. The launcher drops a best-effort frame whose launch would come after its
 guard limit, in the cycle its start is reached, and counts it in ``LATE_DROP``.
 
+Start bank
+----------
+
+A stored frame starts in a bank that follows from its ingress port and the cycle in which its first
+chunk is complete. Count cycles from the first cycle after reset, starting at 0, as for the lookup
+slots. Let ``d`` be the cycle in which the fourth beat of the frame is accepted, or its last beat if
+it has fewer. Port ``p`` writes the first chunk in the first odd cycle ``t >= d + 2`` for which
+``(p + (t + 1) / 2) mod P`` is below 8, where ``P`` is the larger of ``N`` and 8, and that value
+is the start bank. In the large build (``P`` = 9), a frame on port 0 whose fourth beat is accepted
+in cycle 100 is written in cycle 103 and starts in bank 7.
+
+The rule holds when the port has written every chunk of its earlier frames before cycle ``d + 1``
+and holds a spare cell. The spare cell can be missing for a few cycles when the free list runs low
+or many ports start frames in the same cycles, and the frame then starts in a later bank.
+
 Line-rate reading
 -----------------
 
-Stored frames are read through a fixed rotation of the eight banks. A port owns each bank once
-every 2P cycles in each direction, where P is the larger of ``N`` and 8. A single frame is
-therefore read at 8 chunks of 32 bytes per 2P cycles (48 Gb/s in the large build), less a fraction
-of a chunk per frame at each frame boundary. A frame may start in any bank, and a reader reads at
-most one chunk from a bank per rotation. Back-to-back short frames keep line rate as long as no bank
-is needed by more frames than the rotation can serve.
+Stored frames are read from eight banks, and each bank serves one read in every step of two cycles.
+A port owns each bank once every 2P cycles, where P is the larger of ``N`` and 8. A bank gives its
+read slot to the owner when the owner asks for it, and otherwise to another reader that asks. A
+reader reads at most one chunk of 32 bytes per step, which is 16 bytes per cycle against the 7.35
+bytes per cycle of 25GbE.
 
-.. list-table:: Reading rate of a saturated reader relative to 25GbE line rate
-   :header-rows: 1
-
-   * - Frame bytes
-     - Build
-     - One ingress port
-     - Unrelated start banks
-     - Start banks one apart
-     - Equal start banks
-   * - 64
-     - large
-     - 1.88
-     - 1.70
-     - 2.54
-     - 0.635
-   * - 65
-     - large
-     - 1.44
-     - 1.25
-     - 1.55
-     - 0.642
-   * - 128
-     - large
-     - 1.86
-     - 1.70
-     - 1.99
-     - 1.12
-   * - 1,518
-     - large
-     - 1.94
-     - 1.94
-     - 1.94
-     - 1.94
-   * - 9,600
-     - large
-     - 1.93
-     - 1.92
-     - 1.92
-     - 1.91
-   * - 64
-     - small
-     - 2.53
-     - 1.92
-     - 2.86
-     - 0.714
-   * - 65
-     - small
-     - 1.89
-     - 1.39
-     - 1.58
-     - 0.722
-   * - 128
-     - small
-     - 2.45
-     - 1.91
-     - 2.01
-     - 1.26
-   * - 1,518
-     - small
-     - 2.18
-     - 2.18
-     - 2.18
-     - 2.18
-   * - 9,600
-     - small
-     - 2.18
-     - 2.17
-     - 2.16
-     - 2.15
-
-Line rate includes 20 bytes of preamble and gap per frame. Unrelated start banks come from several
-ingress ports with unrelated arrival phases, and start banks one apart from phase-aligned arrivals
-on consecutive ingress ports.
-
-The testbench of the buffer measures the lag from a frame's last RX beat to its last chunk read,
-with every port receiving at line rate and every read requested as soon as the frame is stored.
-Reading keeps line rate when the lag does not grow over the run. Phase-aligned arrivals start a
-frame on every port in the same cycle, and frame ``n`` of ingress ``p`` goes to egress
-``(p + n) mod N``. Skewed arrivals delay port ``p`` by ``2p`` cycles less a whole rotation, so the
-frames of one round all start in the same bank. With one start bank per reader, frames go to the
-egress numbered by their start bank and the rest are dropped.
+Every stored chunk is written once and read once, and a bank takes at most one write per step.
+Frames that leave at the rate at which they arrived therefore never ask a bank for more than one
+read per step on average, and reading keeps line rate whatever their start banks. The testbench of
+the buffer measures the lag from a frame's last RX beat to its last chunk read, with every port
+receiving at line rate and every read requested as soon as the frame is stored. Reading keeps line
+rate when the lag does not grow over the run.
 
 .. list-table:: Lag in the first and last quarter of the run, in cycles (large build, seed 1)
    :header-rows: 1
@@ -882,39 +912,73 @@ egress numbered by their start bank and the rest are dropped.
      - One start bank per reader
    * - 64
      - 11.4
-     - 47.2, 47.5
-     - 38.6, 39.6
-     - 179.1, 1,037.0
+     - 31.6, 31.4
+     - 32.3, 32.2
+     - 31.3, 31.2
    * - 65
      - 11.6
-     - 50.7, 51.6
-     - 47.3, 47.4
-     - 162.9, 848.3
+     - 36.6, 36.5
+     - 38.8, 37.8
+     - 34.9, 35.1
    * - 128
      - 20.1
-     - 39.8, 40.1
-     - 38.4, 39.1
-     - 40.2, 39.9
+     - 32.8, 32.6
+     - 32.7, 32.9
+     - 32.9, 32.1
    * - 1,518
      - 209.2
-     - 139.9, 136.9
-     - 137.5, 135.2
-     - 143.8, 156.2
+     - 140.5, 141.2
+     - 139.8, 139.6
+     - 151.6, 148.0
    * - 9,600
      - 1,308.3
-     - 701.1, 707.1
-     - 701.8, 706.7
-     - 784.9, 698.6
+     - 705.3, 706.6
+     - 701.3, 706.6
+     - 782.2, 701.2
 
-No frame was lost, overflowed or ran out of cells in these runs.
+Phase-aligned arrivals start a frame on every port in the same cycle, and frame ``n`` of ingress
+``p`` goes to egress ``(p + n) mod N``. Skewed arrivals delay port ``p`` by ``2p`` cycles less a
+whole rotation, so the frames of one round all start in the same bank. With one start bank per
+reader, frames go to the egress numbered by their start bank and the rest are dropped. When every
+port sends a 64-byte frame every 2P cycles with skewed arrivals, every frame starts in one bank and
+the reads need every read slot of two banks. The lag then stays at 27.8 cycles with eight senders
+and at 30.7 and 31.0 cycles with nine. No frame was lost, overflowed or ran out of cells in these
+runs.
 
-Reading falls short of line rate when back-to-back short frames all need one common bank. You then
-get one frame per 2P cycles, which is short for frames of 64 to 112 bytes in the large build and 64
-to 97 bytes in the small build. Such a stream usually needs frames from two or more ingress ports
-whose arrival offsets cancel their port offsets in the rotation. One ingress port gives nearly equal
-start banks when its frame spacing at line rate is close to a multiple of the rotation. In a sweep
-of frame sizes from 64 to 1,600 bytes this fell below line rate only at 68 bytes in the large build
-(0.997) and 97 bytes in the small build (0.9997).
+A saturated reader, whose reads are all requested at once, reads at the rates below relative to
+25GbE line rate. At 64 and 65 bytes every frame releases one cell, and the saturated readers
+together release one cell per cycle, which is all that the free list takes.
+
+.. list-table:: Reading rate of saturated readers, phase-aligned arrivals, relative to line rate
+   :header-rows: 1
+
+   * - Frame bytes
+     - Large build
+     - Small build
+   * - 64
+     - 1.248
+     - 2.164
+   * - 65
+     - 1.242
+     - 1.688
+   * - 128
+     - 1.792
+     - 2.176
+   * - 1,518
+     - 1.907
+     - 2.144
+   * - 9,600
+     - 1.917
+     - 2.147
+
+Reading falls short of line rate only for a backlog. When frames that all need one bank wait on R
+egress ports and then leave back to back on all of them, the R readers share that bank's one read
+per step, and each reads one such frame per R steps. Line rate then holds only while 2R cycles are
+at most the frame time, ``(length + 20) x 0.32 ns``. With 64-byte frames that all start in one bank,
+held on all nine egress ports of the large build and then read at once, each reader reads at 0.629
+of line rate. Five readers of the small build read such a backlog at 1.682 of line rate. The
+calendar does not reserve read slots, so it accepts such bookings, and frames that are read late
+launch late and are counted in ``LATE_LAUNCH``.
 
 Launch
 ------
@@ -929,6 +993,15 @@ than one period after the booking. This is never expected. A late frame is still
 correct correction, counted in ``LATE_LAUNCH`` of its egress and flagged by the sticky error of the
 same name. A drop at the guard limit that comes more than a period after the start also counts as
 a late launch.
+
+A start or guard limit that LT has passed stays passed while its departure waits in the launcher,
+however long the MAC holds TX. So after a long stall every held frame is due at once, and a
+best-effort frame whose guard limit passed is dropped, not sent into a window. The launcher takes a
+time that lies a quarter of the booking time range (2^26 ns, 67.1 ms) or more ahead of LT as
+passed, because no booking lies that far ahead. A departure that reaches the launcher less than
+three quarters of the range (201 ms) after its start is therefore judged correctly. A guard limit
+that lies a quarter of the range or more after its start is the open limit of a protected booking
+or of a best-effort booking with no window ahead, and never drops a frame.
 
 Cut-through frames are paced as stated above. Stored frames are not paced. A cut-through booking
 ends on time for the next booking whenever ``B' x (overhead + 1)`` exceeds two periods
@@ -984,20 +1057,25 @@ Commit
 You write one pattern into staging registers and commit it as a whole with its index. A commit takes
 about 20 cycles, most of them the base time conversion, and ``PON_STATUS`` bit 0 is set until it is
 applied or refused. It takes longer while a conversion of the register block runs, because the two
-share the converter. Every compare sees either the old pattern or the new one, never a mix. Up to
-three requests of the old pattern selected before the write can still leave after the commit, always
-before the first request of the new pattern. More than one is possible only while the OLT holds
-requests back for longer than a period. A commit with the enable clear stops the pattern with the
-same rule.
+share the converter. The pattern table is written in the cycle before ``PON_STATUS`` bit 0 clears,
+which is never earlier than the PREADY of the ``PON_COMMIT`` write. Every compare sees either the old
+pattern or the new one, never a mix. Until the table is written the old pattern keeps issuing
+requests. Up to three requests of the old pattern can still leave from the first cycle in which
+``PON_STATUS`` bit 0 is clear, always before the first request of the new pattern. More than one is
+possible only while the OLT holds requests back for longer than a period. A commit with the enable
+clear stops the pattern with the same rule. It converts no base time, so it is written within a few
+cycles of its PREADY.
 
 A commit is refused, the pattern is left unchanged and the sticky error ``PON_REFUSED`` is set,
 when:
 
 * the index is at or above the build's pattern count,
 * the pattern is enabled and its period is below the minimum,
-* the base time is outside the conversion range,
-* the first burst would already be armed in the cycle the table is written, that is
-  ``floor(S(0)) <= floor(LT) + PON_LEAD + A``.
+* the pattern is enabled and its base time is outside the conversion range,
+* the pattern is enabled and its first burst would already be armed in the cycle the table is
+  written, that is ``floor(S(0)) <= floor(LT) + PON_LEAD + A``.
+
+A commit with the enable clear is therefore refused only for its index.
 
 To avoid the last case, choose the base time and offset so that the first burst starts at least
 ``PON_LEAD`` + 1 us after the ToD at which you commit.
@@ -1770,7 +1848,8 @@ Counter ``c`` of port ``p`` is at 0x1000 + ``p`` x 0x100 + ``c`` x 8 (LO, bits 3
      - ``RUNT_DROP``
      - 48
      - ingress
-     - runts dropped
+     - runts dropped before their header is parsed or at their tail, two in a cycle when one of
+       each is found together
    * - 12
      - ``OVERSIZE_DROP``
      - 48
@@ -1831,6 +1910,12 @@ Counter ``c`` of port ``p`` is at 0x1000 + ``p`` x 0x100 + ``c`` x 8 (LO, bits 3
      - 48
      - egress
      - best-effort frames dropped at their guard limit
+   * - 24
+     - ``ADMIT_DROP``
+     - 48
+     - ingress
+     - frames dropped whole at their first beat because their ingress already had eight frames
+       in flight
 
 A 48-bit counter reads zero in HI bits 31:16. Reading a LO word returns bits 31:0 and latches bits
 63:32 in one holding register shared by all counters, and reading any HI word returns that holding
@@ -1912,7 +1997,14 @@ Requests that meet
    * - snapshot with a load or step in one write
      - the snapshot shows the time before the load or step
    * - several tail requests to one calendar in one cycle
-     - round-robin over ingress ports, one per cycle, order free
+     - round-robin over ingress ports, one per cycle, order free, each taken within ``N - 1``
+       cycles
+   * - a tail request and a full queue of its class
+     - the request is taken and the frame dropped, counted in ``QUEUE_FULL_DROP`` of the egress
+   * - a tail request and a full departure queue
+     - the request is queued and booked once the launcher makes room
+   * - a header request and a full departure queue
+     - the header request is refused
    * - header and tail requests at one calendar
      - in the priority order under Requests and grants
    * - two header requests of one class to one calendar in consecutive cycles
@@ -1949,9 +2041,9 @@ Limits
      - Outcome when exceeded
    * - frames arriving faster than one per ``N`` cycles on a port, beyond the four header records
      - overflow frames, dropped as lookup misses
-   * - more than 16 frames of one ingress port between their first beat and their tail decision
-     - outside the specification
-   * - more than eight frames of one ingress port between their descriptor and their tail
-     - the ninth frame is dropped and not counted
+   * - eight frames of one ingress port in flight
+     - the next frame of the port is ignored and counted (see Admission)
+   * - four dropped frames of one calendar waiting for the cell buffer to release them
+     - the calendar takes no tail request until one is released
    * - a frame whose decision comes after its 120th beat
      - staging can overflow

@@ -209,7 +209,18 @@ module hfg_formal_launch_latency
         if (rst_n && age < 32'(launcher.g_port[port].launch_port.queue.count_q)) begin
           assume (!bt_before(start, time_bt_now - AGE_LIMIT));
           assume (bt_before(start, time_bt_now + AHEAD));
+          if (launcher.g_port[port].launch_port.queue.start_late_q[index]) begin
+            assert (bt_before(start, time_bt_now));
+          end
         end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && launcher.g_port[port].launch_port.head_valid &&
+          launcher.g_port[port].launch_port.start_compare.late_q) begin
+        assert (bt_before(launcher.g_port[port].launch_port.queue.head_slot_q.start,
+                          time_bt_now));
       end
     end
 

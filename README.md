@@ -65,8 +65,10 @@ make lint test elab mutants
 ```
 
 `make test TESTS=name1,name2` runs a subset of `dv/tests.list`, `SIM=verilator` runs the same
-tests under Verilator, and `BUILD=small` selects the small build. `make synth` synthesizes the
-large build for ASAP7 at the slow corner and `make formal` runs the proofs. Tests listed in
+tests under Verilator, and `BUILD=small` selects the small build. Rows of `dv/tests.list` with
+`build=small` (the `small_*` tests) always run in the small build, so `make test` covers both
+builds. `make coverage` measures line and branch coverage in Verilator, `make synth` synthesizes
+the large build for ASAP7 at the slow corner and `make formal` runs the proofs. Tests listed in
 `dv/known_failing.list` are reported but do not fail `make test`.
 
 ## Measured results
@@ -78,56 +80,82 @@ targets are the requirements' figures.
 |---|---|---|---|
 | Cut-through first-byte latency, RX first beat to TX first beat | at most 24 cycles | 23 cycles (36 frames, 64 to 128 bytes) | `make test TESTS=top_latency` |
 | Time base error after 10^6 cycles at +200 ppm | within 0.1 ns | 3.4e-7 ns | `make test TESTS=regs_unit` |
-| Correction accuracy, all ports at 95 % load, frequency word swept over +-200 ppm | within 1 LSB of 2^-16 ns | not measured yet | none yet |
-| Protected latency variation, best-effort load 0 to 100 % | at most 1 cycle | not measured yet | none yet |
+| Correction accuracy, all ports at 95 % load, frequency word 0, +200, -200, +100 and -100 ppm | within 1 LSB of 2^-16 ns | largest error 0.9999 LSB over 3,305 event messages (small build 0.99999 LSB over 1,842) | `make test TESTS=top_correction` (`small_correction`) |
+| Protected latency variation, best-effort load 0 to 100 % on the other ports | at most 1 cycle | 0 cycles (23 cycles for all 167 frames) | `make test TESTS=top_latency_variation` |
+| The same, with best-effort load also on the protected egress, kept out of its protected windows | at most 1 cycle | 0 cycles (23 cycles for all 48 frames, both builds) | `make test TESTS=top_latency_windows` (`small_latency_windows`) |
 | Line rate on all ports, 64, 65, 128, 1,518 and 9,600 bytes, phase-aligned | no loss, no late launch | every frame out, 0 late launches | `make test TESTS=top_line_rate` |
-| Large build, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | misses by 9 ps; 1,506,396 cells, 338,240 registers, 441,611 um2 | `make synth` |
-| Small build, the same | 2,353 ps | met with 28 ps to spare | `make synth BUILD=small` |
+| Eight ingress ports to one egress, 64 and 65 bytes, every frame in one start bank | no loss, no late launch | 1,280 of 1,280 frames out, 0 late launches | `make test TESTS=top_same_bank` |
+| Nine ports at full load, 64 bytes, random phase | no loss, no late launch | 2,700 of 2,700 frames out, 0 late launches | `make test TESTS=top_full_load` |
+| Line and branch coverage of the RTL in Verilator | 90 % each | 98.7 % of lines, 98.4 % of branches over 65 of 68 tests; the target fails because three tests left no data (see known issues) | `make coverage` |
+| Large build, each unit synthesized alone, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | the booker misses by 23 ps, every other unit meets it; 282,025 registers and 1,371,590 cells in all (table below) | `make synth UNIT=<module>` |
+| Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps | met with 14 ps to spare; 798,880 cells, 172,178 registers, 265,341 um2 | `make synth BUILD=small` |
 | Booker and cell buffer at the formal size, routed | no negative slack, no DRC | met at both corners, 0 unrouted nets, 0 router DRC violations | `make pnr`, `make pnr PNR_UNIT=hfg_cell_buffer` |
 
 The synthesis figures are synthesis's own estimate of the layout. Only the formal-size booker and
-cell buffer have been placed and routed.
+cell buffer have been placed and routed. The whole large build (`make synth`) has not been
+synthesized with the units as they stand, so its figure is left out. Each unit of the large build,
+synthesized alone under the same constraints, gives these figures:
+
+| Unit | Registers | Cells | Area (um2) | Worst setup slack (ps) | Make target |
+|---|---|---|---|---|---|
+| `hfg_cell_buffer` | 120,171 | 590,839 | 279,621 | +6 | `make synth UNIT=hfg_cell_buffer` |
+| `hfg_booker` | 63,243 | 319,025 | 139,218 | -23 | `make synth UNIT=hfg_booker` |
+| `hfg_classifier` | 33,590 | 143,556 | 21,115 | +27 | `make synth UNIT=hfg_classifier` |
+| `hfg_launcher` | 30,031 | 185,844 | 25,657 | +33 | `make synth UNIT=hfg_launcher` |
+| `hfg_mode_select` | 12,873 | 47,876 | 7,003 | +32 | `make synth UNIT=hfg_mode_select` |
+| `hfg_stats` | 12,070 | 43,034 | 8,096 | +119 | `make synth UNIT=hfg_stats` |
+| `hfg_pon_sched` | 4,509 | 19,625 | 3,151 | +1 | `make synth UNIT=hfg_pon_sched` |
+| `hfg_regs` | 3,000 | 12,216 | 1,974 | +31 | `make synth UNIT=hfg_regs` |
+| `hfg_time_base` | 2,473 | 9,310 | 1,604 | +12 | `make synth UNIT=hfg_time_base` |
+| `hfg_rx_admit` | 63 | 260 | 43 | +714 | `make synth UNIT=hfg_rx_admit` |
+| `hfg_reset_sync` | 2 | 5 | 1 | +1499 | `make synth UNIT=hfg_reset_sync` |
+| all units | 282,025 | 1,371,590 | 487,482 | | |
+
+Most of the registers hold data that stays in flops. The ingress staging buffers of the cell buffer
+alone take 73,728 of them.
 
 ## Known issues
 
 Each line gives the issue and its reason. The failing tests are in `dv/known_failing.list` and do
 not fail `make test`.
 
-- `top_random_2` and `top_random_init` fail: a protected tail request that waits for a full
-  protected queue holds every later frame of its ingress at the mode selector, whatever their
-  egress, and past eight such frames the frame context queue overflows and frames are dropped
-  without a count. The mode selector has one tail path per ingress.
-- `cell_buffer_read_same_bank` fails: when short frames (64 to about 112 bytes) from several ports
-  all start in one bank, a reader gets one access to each bank per rotation and reading falls below
-  line rate (0.64 of line rate at 64 bytes). Borrowing unused bank slots and reserving read slots
-  at booking are not built.
-- The large build misses 425 MHz by 9 ps in the synthesis estimate (`make synth`), on booker
-  paths, after two rounds of RTL fixes.
-- The correction-accuracy and latency-variation targets have no test yet, nor the top-level corner
-  cases of a booking across a seconds rollover or a phase step, a jumbo best-effort frame before a
-  window, an admin table switch while frames are booked, and back-to-back Sync frames at 95 % load.
-  The window rules are tested in the booker's unit testbench only.
-- Mutant M021 is waived as a reset value that no output can show, without an equivalence proof.
-- No test yet sends a cut-through jumbo to a slower egress followed at once by a cut-through frame
-  of the same ingress to another port, the case that the second tap reader of each ingress is for.
-- The PON scheduler and its OLT model are tested at unit level only. No top-level test programs
-  patterns or takes upstream bursts.
-- Coverage (90 % of lines and branches) is not measured yet.
-- `make formal` fails and is not part of the test command: the guard-window proof (no best-effort
-  frame enters a guarded window, bounded at 16 cycles) is undecided after 15 minutes. The other
-  proofs pass: no cell lost or duplicated (free list only, unbounded), no overlapping bookings
-  (bounded at 12 cycles; unbounded with `python3 formal/run.py --long`), nothing departs before
-  its earliest time (booker bounded at 11 cycles, launcher unbounded) and every frame ends once
-  (bounded at 15 cycles). The proofs use a plain-array RAM model and fixed register settings.
-- A booker request or held departure older than half the booking time range (134 ms), as after a
-  long MAC stall, compares as if it were in the future and would be booked late. Found by
-  reading the RTL, not by a test.
-- Frames under about 46 bytes back to back at line rate outrun the lookup slots. Past 63 waiting
-  frames on one port a descriptor is lost, because runts get a sequence number like any frame.
-- The staging buffer holds at most 16 frames per ingress between first beat and tail record. The
-  limit is checked by an assertion, not handled in hardware.
-- Window tables must hold windows in order and apart. The hardware does not check the table.
-- Area is dominated by flops: the cell buffer (staging and reorder slots) is about 704,000 cells
-  and the booker about 378,000. Moving staging and queue entries into RAM is not done.
+- `cell_buffer_read_bank_backlog` fails: a backlog of short frames that all need one bank, held on
+  more than five egress ports and then drained at once, is read below line rate (0.63 of line rate
+  at 64 bytes on nine ports, large build), because each bank serves one read per step and the
+  calendar does not reserve read slots. Such frames launch late and are counted. The limit is
+  stated in `doc/interface.rst` (Line-rate reading).
+- The large build misses 425 MHz in the synthesis estimate. Synthesized alone, the booker misses by
+  23 ps on paths that end at the departure queue's fill count, after two earlier rounds of booker
+  timing fixes, and every other unit meets the clock. The whole large build has not been
+  synthesized with the units as they stand.
+- After a long TX stall the frames booked right after it meet a MAC that is still sending the held
+  frames, and are launched late (counted in `LATE_LAUNCH`) until the backlog has drained, because
+  the booker does not see launches. `top_tx_stall` shows it on the stalled port only.
+- A departure that waits more than about 201 ms in the calendar's departure queue falls outside the
+  launcher's aging rule and can look up to 67 ms ahead when the launcher takes it. Requests in the
+  booker's queues and departures in the launcher's queue are covered.
+- `make coverage` fails, and is not part of the test command, although lines and branches are above
+  90 %: `top_random_2` stops under Verilator on the booker checker's assertion `window_access_port`
+  (it passes in the team simulator), and `tb_model_selftest` and `tb_mac_loopback` left no data in
+  that run. The testbench, checkers and RAM models are excluded (`dv/coverage.vlt`).
+- `make formal` fails and is not part of the test command. The guard-window proof (no best-effort
+  frame enters a guarded window, bounded at 16 cycles) is undecided after 15 minutes, because the
+  first booking against an active table appears at step 14. The booker bench
+  (`formal/common/hfg_formal_booker_bench.sv`) still reads the internals of the 8-entry protected
+  FIFO that the RAM queues replaced, so the booker proofs no longer build. The launcher's minimum
+  latency proof now needs about 35 minutes of k-induction. The free-list proof (no cell lost or
+  duplicated) and the frame-once proof ran as before in the last full run, which predates these
+  changes.
+- Mutants M021 and M029 are waived as reset values of data registers that no output of the block
+  can show, without an equivalence proof (`dv/mutants/waivers.list`).
+- The testbench predicts `ADMIT_DROP` within a range rather than frame by frame, and `top_runts`
+  checks the sum of `RUNT_DROP`, `ADMIT_DROP` and `LOOKUP_MISS` per port exactly but not which runt
+  became which. `top_tx_stall` checks a lower bound on the stalled port's drops.
+- The frequency word is changed only while the ports are idle in `top_correction`, so a residence
+  time that spans a frequency change is not tested.
+- The free list takes one release per cycle for all readers, which is close to its limit at full
+  load (0.79 releases per cycle at 64 bytes on nine ports).
+- A window commit pauses best-effort booking on its port for up to 130 cycles while the tracker
+  checks the table.
 - The full builds have not been placed and routed, and no equivalence check or gate-level
   simulation has been run.
