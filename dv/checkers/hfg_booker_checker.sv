@@ -94,11 +94,15 @@ module hfg_booker_checker
       !(regs_booker_window_write && regs_booker_window_commit))
   else $error("window write and commit in one cycle");
 
-  window_access_port :
+  window_write_port :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (regs_booker_window_write |-> 32'(regs_booker_window_write_data.port) < NUM_PORTS) and
-      (regs_booker_window_commit |-> 32'(regs_booker_window_commit_data.port) < NUM_PORTS))
-  else $error("window table access to a port that does not exist");
+      regs_booker_window_write |-> 32'(regs_booker_window_write_data.port) < NUM_PORTS)
+  else $error("window table write to a port that does not exist");
+
+  window_commit_port :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_booker_window_commit |-> 32'(regs_booker_window_commit_data.port) < NUM_PORTS)
+  else $error("window commit to a port that does not exist");
 
   // Release handshake
   release_held :
