@@ -87,7 +87,7 @@ targets are the requirements' figures.
 | Eight ingress ports to one egress, 64 and 65 bytes, every frame in one start bank | no loss, no late launch | 1,280 of 1,280 frames out, 0 late launches | `make test TESTS=top_same_bank` |
 | Nine ports at full load, 64 bytes, random phase | no loss, no late launch | 2,700 of 2,700 frames out, 0 late launches | `make test TESTS=top_full_load` |
 | Mutants, 30 one-line faults drawn over every unit | each killed, proved equivalent or waived (at most two) | 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL in Verilator | 90 % each | 98.7 % of lines, 98.4 % of branches over 65 of 68 tests on an earlier state of the tree; not a passing run (see known issues) | `make coverage` |
+| Line and branch coverage of the RTL in Verilator, all 68 tests of the suite | 90 % each | 98.7 % of lines (3,919 of 3,972), 98.4 % of branches (4,145 of 4,211) | `make coverage` |
 | Large build, each unit synthesized alone, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | the booker misses by 23 ps, every other unit meets it; 282,025 registers and 1,371,590 cells in all (table below) | `make synth UNIT=<module>` |
 | Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps | met with 14 ps to spare; 798,880 cells, 172,178 registers, 265,341 um2 | `make synth BUILD=small` |
 | Booker and cell buffer at the formal size, routed | no negative slack, no DRC | met at both corners, 0 unrouted nets, 0 router DRC violations | `make pnr`, `make pnr PNR_UNIT=hfg_cell_buffer` |
@@ -135,12 +135,11 @@ not fail `make test`.
 - A departure that waits more than about 201 ms in the calendar's departure queue falls outside the
   launcher's aging rule and can look up to 67 ms ahead when the launcher takes it. Requests in the
   booker's queues and departures in the launcher's queue are covered.
-- `make coverage` is not part of the test command and has not yet passed. Its last complete run,
-  on an earlier state of this tree, gave data for 65 of 68 tests: `top_random_2` stopped under
-  Verilator on a booker checker assertion, and `tb_model_selftest` and `tb_mac_loopback` did not
-  build. Both causes are fixed (`make test TESTS=top_random_2 SIM=verilator` passes), but the whole
-  suite has not been run under coverage since. The testbench, checkers and RAM models are excluded
-  (`dv/coverage.vlt`).
+- `make coverage` passes but is not part of the test command: it takes about 32 minutes on four
+  jobs beside the 15 minutes of `make lint test elab mutants`, and the coverage and formal targets
+  that the requirements add to CI are not there yet. The testbench, checkers and RAM models are
+  excluded (`dv/coverage.vlt`). In `rtl/common` only 65 % of lines are covered, because the RAM
+  wrapper's constant functions run at elaboration only.
 - `make formal` fails and is not part of the test command. The guard-window proof (no best-effort
   frame enters a guarded window, bounded at 16 cycles) is undecided after 15 minutes, because the
   first booking against an active table appears at step 14. The booker bench
