@@ -39,6 +39,8 @@ rtl/classifier/hfg_rx_admit.sv
 rtl/classifier/hfg_classifier.sv
 rtl/time/hfg_time_pkg.sv
 rtl/regs/hfg_regs_pkg.sv
+rtl/time/hfg_time_product.sv
+rtl/time/hfg_time_byte_scale.sv
 rtl/time/hfg_time_scale.sv
 rtl/time/hfg_time_convert.sv
 rtl/time/hfg_time_convert_arbiter.sv

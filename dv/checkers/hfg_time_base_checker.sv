@@ -3,26 +3,29 @@ module hfg_time_base_checker
   import hfg_pkg::*;
   import hfg_time_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       regs_time_convert_valid,
-    input tod_t       regs_time_convert_tod,
-    input logic       time_regs_convert_ready,
-    input logic       time_regs_convert_valid,
-    input logic       pon_time_convert_valid,
-    input tod_t       pon_time_convert_tod,
-    input logic       time_pon_convert_ready,
-    input logic       time_pon_convert_valid,
-    input fine_incr_t count_incr,
-    input lt_t        lt_lead,
-    input logic       load_arm_q,
-    input logic       step_arm_q,
-    input lt_t        time_lt,
-    input lt_t        time_lt_next,
-    input bt_t        time_bt_now,
-    input bt_t        time_bt_setup,
-    input bt_t        time_bt_period,
-    input tod_t       time_tod
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       regs_time_convert_valid,
+    input tod_t                       regs_time_convert_tod,
+    input logic                       time_regs_convert_ready,
+    input logic                       time_regs_convert_valid,
+    input logic                       pon_time_convert_valid,
+    input tod_t                       pon_time_convert_tod,
+    input logic                       time_pon_convert_ready,
+    input logic                       time_pon_convert_valid,
+    input fine_incr_t                 count_incr,
+    input logic       [          3:0] incr_wait_q,
+    input logic                       byte_scale_busy,
+    input byte_time_t [NUM_PORTS-1:0] time_byte_time,
+    input lt_t                        lt_lead,
+    input logic                       load_arm_q,
+    input logic                       step_arm_q,
+    input lt_t                        time_lt,
+    input lt_t                        time_lt_next,
+    input bt_t                        time_bt_now,
+    input bt_t                        time_bt_setup,
+    input bt_t                        time_bt_period,
+    input tod_t                       time_tod
 );
 
   // Check only after the first reset, because the design starts from unknown values
@@ -104,6 +107,20 @@ module hfg_time_base_checker
 
   a_period_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) time_bt_period != '0);
+
+  // The increment changes only while a write is on its way to LT, and the scaled byte times only
+  // at the end of a pass
+  a_incr_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running_q != '0 && !$stable(
+      count_incr
+  ) |-> incr_wait_q != '0);
+
+  a_byte_time_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running_q != '0 && !$stable(
+      time_byte_time
+  ) |-> $past(
+      byte_scale_busy
+  ));
 
   // ToD nanoseconds stay inside the second
   a_tod_ns_range :

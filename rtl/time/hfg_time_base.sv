@@ -45,6 +45,10 @@ module hfg_time_base
   localparam int unsigned LOWER_W = SEGMENT_LOW_W;
   localparam int unsigned UPPER_W = SEGMENT_HIGH_W;
 
+  // A written increment reaches the lead counter after the multiplier and LT after SETUP more
+  localparam int unsigned INCR_EFFECT_CYCLES = PRODUCT_LATENCY + 3 + SETUP;
+  localparam int unsigned INCR_WAIT_W = $clog2(INCR_EFFECT_CYCLES);
+
   localparam logic signed [TOD_ADD_W-1:0] SECOND_ADD = TOD_ADD_W'(SECOND_HIGH);
 
   // Reset state. time_lt starts at zero, the lead value is SETUP increments ahead, and each
@@ -154,25 +158,58 @@ module hfg_time_base
   logic signed [CONVERT_SECONDS_W-1:0]                     convert_scale_seconds;
   logic                                                    scale_convert_valid;
   logic        [          LT_NS_W-1:0]                     scale_convert_offset;
-  logic                                                    scale_busy;
 
-  // Shared multiplier for the increment, byte times and conversions
-  hfg_time_scale u_scale (
+  // Update status
+  logic        [      INCR_WAIT_W-1:0]                     incr_wait_q;
+  logic                                                    byte_scale_busy;
+
+  // Effective increment, recomputed in every cycle from the registers
+  hfg_time_product #(
+      .OPERAND_W   (INCR_NS_W + FRAC_W),
+      .RESULT_LSB  (FRAC_W),
+      .RESULT_W    (FINE_INCR_W),
+      .ROUND_UP    (1'b0),
+      .ADD_HEADROOM(1'b0),
+      .RESET_RESULT(DEFAULT_FINE_INCR)
+  ) u_incr_product (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .time_product_operand(regs_time_incr),
+      .time_product_freq   (regs_time_freq),
+      .product_time_result (count_incr)
+  );
+
+  // Count the cycles until LT takes a written increment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      incr_wait_q <= '0;
+    end else if (regs_time_incr_write || regs_time_freq_write) begin
+      incr_wait_q <= INCR_WAIT_W'(INCR_EFFECT_CYCLES - 1);
+    end else if (incr_wait_q != '0) begin
+      incr_wait_q <= incr_wait_q - 1'b1;
+    end
+  end
+
+  // Scaled byte times
+  hfg_time_byte_scale u_byte_scale (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .regs_time_incr           (regs_time_incr),
-      .regs_time_incr_write     (regs_time_incr_write),
-      .regs_time_freq           (regs_time_freq),
-      .regs_time_freq_write     (regs_time_freq_write),
       .regs_time_byte_time      (regs_time_byte_time),
       .regs_time_byte_time_write(regs_time_byte_time_write),
-      .convert_scale_valid      (convert_scale_valid),
-      .convert_scale_seconds    (convert_scale_seconds),
-      .scale_convert_valid      (scale_convert_valid),
-      .scale_convert_offset     (scale_convert_offset),
-      .scale_count_incr         (count_incr),
+      .regs_time_freq           (regs_time_freq),
+      .regs_time_freq_write     (regs_time_freq_write),
       .time_byte_time           (time_byte_time),
-      .scale_busy               (scale_busy)
+      .byte_scale_busy          (byte_scale_busy)
+  );
+
+  // Conversion multiplier
+  hfg_time_scale u_scale (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .convert_scale_valid  (convert_scale_valid),
+      .convert_scale_seconds(convert_scale_seconds),
+      .scale_convert_valid  (scale_convert_valid),
+      .scale_convert_offset (scale_convert_offset)
   );
 
   // Add the increment to the LT low part in two segments, each carry registered into the next
@@ -431,6 +468,7 @@ module hfg_time_base
           frac: {tod_upper_delay_q[1][UPPER_W-INCR_NS_W-1:0], tod_lower_delay_q[2]}
       };
   assign time_regs_incr = count_incr;
-  assign time_regs_busy = scale_busy;
+  assign time_regs_busy = regs_time_incr_write || regs_time_freq_write || (incr_wait_q != '0) ||
+      byte_scale_busy;
 
 endmodule

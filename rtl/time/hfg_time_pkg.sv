@@ -28,13 +28,20 @@ package hfg_time_pkg;
   localparam int unsigned STEP_NS_W = 32;
   localparam int unsigned STEP_NS_LIMIT = NS_PER_SECOND - (1 << INCR_NS_W) - 1;
 
-  // Shared multiplier: radix-16 digits of the multiplier summed in carry-save form, then the
+  // Increment and byte time pipelines: 16-bit digit products, a carry-save sum and two adds
+  localparam int unsigned PRODUCT_DIGIT_W = 16;
+  localparam int unsigned PRODUCT_LATENCY = 5;
+  localparam int unsigned SCALE_BASE_SHIFT = BYTE_TIME_FRAC_W;
+
+  // Byte times are scaled by F + 2^29, so a booking outlasts its frame when F rises after it
+  localparam int unsigned SCALE_HEADROOM_SHIFT = 29;
+
+  // Conversion multiplier: radix-16 digits of the multiplier summed in carry-save form, then the
   // product resolved in chunks with a registered carry
-  localparam int unsigned SCALE_A_W = BYTE_TIME_W;
+  localparam int unsigned SCALE_A_W = TOD_NS_W;
   localparam int unsigned SCALE_DIGIT_W = 4;
   localparam int unsigned SCALE_STEPS = FREQ_W / SCALE_DIGIT_W;
   localparam int unsigned SCALE_STEP_W = $clog2(SCALE_STEPS + 1);
-  localparam int unsigned SCALE_BASE_SHIFT = BYTE_TIME_FRAC_W;
   localparam int unsigned SCALE_CHUNK_W = 28;
   localparam int unsigned SCALE_CHUNKS = 3;
   localparam int unsigned SCALE_PRODUCT_W = SCALE_CHUNK_W * SCALE_CHUNKS;
@@ -56,6 +63,9 @@ package hfg_time_pkg;
   localparam incr_t DEFAULT_INCR = '{ns: INCR_NS_W'(2), frac: 32'h5A5A_5A5A};
   localparam fine_incr_t DEFAULT_FINE_INCR = {DEFAULT_INCR, HIDDEN_W'(0)};
   localparam byte_time_t DEFAULT_BYTE_TIME = 40'h51_EB85_1EB9;
+  localparam byte_time_t DEFAULT_SCALED_BYTE_TIME = DEFAULT_BYTE_TIME +
+      ((DEFAULT_BYTE_TIME + ((BYTE_TIME_W'(1) << (BYTE_TIME_FRAC_W - SCALE_HEADROOM_SHIFT)) - 1'b1))
+      >> (BYTE_TIME_FRAC_W - SCALE_HEADROOM_SHIFT));
 
   // Fine LT that the lead counter holds a number of increments after reset
   function automatic logic [FINE_LT_W-1:0] fine_lt_after(int unsigned increments);

@@ -1,35 +1,19 @@
-// Time base scaling multiplier
+// Conversion multiplier
 module hfg_time_scale
   import hfg_pkg::*;
   import hfg_time_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
-    input  incr_t                               regs_time_incr,
-    input  logic                                regs_time_incr_write,
-    input  freq_t                               regs_time_freq,
-    input  logic                                regs_time_freq_write,
-    input  byte_time_t  [        NUM_PORTS-1:0] regs_time_byte_time,
-    input  logic        [        NUM_PORTS-1:0] regs_time_byte_time_write,
     input  logic                                convert_scale_valid,
     input  logic signed [CONVERT_SECONDS_W-1:0] convert_scale_seconds,
     output logic                                scale_convert_valid,
-    output logic        [          LT_NS_W-1:0] scale_convert_offset,
-    output fine_incr_t                          scale_count_incr,
-    output byte_time_t  [        NUM_PORTS-1:0] time_byte_time,
-    output logic                                scale_busy
+    output logic        [          LT_NS_W-1:0] scale_convert_offset
 );
 
-  // Jobs
-  localparam int unsigned JOB_INCR = 0;
-  localparam int unsigned JOB_CONVERT = 1;
-  localparam int unsigned JOB_BYTE_TIME = 2;
-  localparam int unsigned NUM_JOBS = NUM_PORTS + JOB_BYTE_TIME;
-  localparam int unsigned JOB_W = $clog2(NUM_JOBS);
   localparam int unsigned RESOLVE_W = $clog2(SCALE_CHUNKS);
 
   typedef logic [SCALE_PRODUCT_W-1:0] product_t;
-  typedef logic [JOB_W-1:0] job_t;
 
   // Carry-save pair of a partial sum
   typedef struct packed {
@@ -37,24 +21,15 @@ module hfg_time_scale
     product_t carry;
   } pair_t;
 
-  // The increment and the byte times are the operand times (2^40 + F), so the product carries
-  // the operand shifted up as its base, and the rounding constant cuts it at the result's LSB
-  localparam product_t ROUND_INCR = product_t'(1) << (FRAC_W - 1);
-  localparam product_t ROUND_BYTE_TIME = (product_t'(1) << SCALE_BASE_SHIFT) - 1'b1;
   localparam logic [SCALE_A_W-1:0] SECOND_NS = SCALE_A_W'(NS_PER_SECOND);
-
-  // Result fields of the product
-  localparam int unsigned INCR_LSB = FRAC_W;
-  localparam int unsigned INCR_TOP = INCR_LSB + FINE_INCR_W;
-  localparam int unsigned BYTE_TIME_LSB = SCALE_BASE_SHIFT;
-  localparam int unsigned BYTE_TIME_TOP = BYTE_TIME_LSB + BYTE_TIME_W;
 
   if (SCALE_DIGIT_W != 4) begin : gen_digit_check
     $error("hfg_time_scale compresses exactly four copies of the multiplicand a step");
   end
 
-  if (SCALE_PRODUCT_W <= BYTE_TIME_TOP || SCALE_PRODUCT_W <= INCR_TOP) begin : gen_width_check
-    $error("hfg_time_scale needs a product wider than its results");
+  if (SCALE_PRODUCT_W <= LT_NS_W || SCALE_STEPS * SCALE_DIGIT_W != CONVERT_SECONDS_W)
+  begin : gen_width_check
+    $error("hfg_time_scale needs a product wider than its result and whole digits of seconds");
   end
 
   typedef enum logic [1:0] {
@@ -65,21 +40,11 @@ module hfg_time_scale
   } scale_state_e;
 
   scale_state_e                            state_q;
-  logic         [            NUM_JOBS-1:0] pending_q;
-  logic         [            NUM_JOBS-1:0] pending_set;
-  logic         [            NUM_JOBS-1:0] pending_clear;
-  job_t                                    last_job_q;
-  job_t                                    job_q;
-  logic                                    grant_valid;
-  job_t                                    grant_job;
+  logic                                    pending_q;
   logic                                    issue;
 
-  logic         [           SCALE_A_W-1:0] operand_a;
-  logic         [              FREQ_W-1:0] operand_b;
-  product_t                                operand_round;
-  product_t                                operand_base;
   logic         [SCALE_MULTIPLICAND_W-1:0] multiplicand_q;
-  logic         [              FREQ_W-1:0] multiplier_q;
+  logic         [   CONVERT_SECONDS_W-1:0] multiplier_q;
   logic         [        SCALE_STEP_W-1:0] step_q;
   logic         [           RESOLVE_W-1:0] chunk_q;
   product_t                                sum_q;
@@ -88,13 +53,8 @@ module hfg_time_scale
   pair_t                                   step_pair;
   logic         [         SCALE_CHUNK_W:0] chunk_sum;
 
-  fine_incr_t                              incr_result;
-  byte_time_t                              byte_time_result;
-
   logic                                    convert_valid_q;
   logic         [             LT_NS_W-1:0] convert_offset_q;
-  fine_incr_t                              count_incr_q;
-  byte_time_t   [           NUM_PORTS-1:0] byte_time_q;
 
   // Three-to-two compression
   function automatic pair_t compress(product_t a, product_t b, product_t c);
@@ -104,70 +64,14 @@ module hfg_time_scale
     return pair;
   endfunction
 
-  // Collect pending jobs
-  always_comb begin
-    pending_set = '0;
-    pending_set[JOB_INCR] = regs_time_incr_write | regs_time_freq_write;
-    pending_set[JOB_CONVERT] = convert_scale_valid;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      pending_set[JOB_BYTE_TIME+port] = regs_time_freq_write | regs_time_byte_time_write[port];
-    end
-  end
+  // Hold a request until the multiplier is idle
+  assign issue = (state_q == SCALE_IDLE) && pending_q;
 
-  // Pick the first pending job after the last one, wrapping to the lowest
-  always_comb begin
-    logic [NUM_JOBS-1:0] after_last;
-    logic [NUM_JOBS-1:0] candidates;
-    for (int unsigned job = 0; job < NUM_JOBS; job++) begin
-      after_last[job] = (job_t'(job) > last_job_q);
-    end
-    candidates  = (|(pending_q & after_last)) ? (pending_q & after_last) : pending_q;
-    grant_valid = |pending_q;
-    grant_job   = '0;
-    for (int job = NUM_JOBS - 1; job >= 0; job--) begin
-      if (candidates[job]) begin
-        grant_job = job_t'(job);
-      end
-    end
-  end
-
-  assign issue = (state_q == SCALE_IDLE) && grant_valid;
-
-  always_comb begin
-    pending_clear = '0;
-    if (issue) begin
-      pending_clear = NUM_JOBS'(1) << grant_job;
-    end
-  end
-
-  // Keep a write that arrives during its own job pending
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
-    end else if (|pending_set || issue) begin
-      pending_q <= (pending_q & ~pending_clear) | pending_set;
-    end
-  end
-
-  // Select operands of the granted job
-  always_comb begin
-    operand_a     = SECOND_NS;
-    operand_b     = convert_scale_seconds;
-    operand_round = '0;
-    operand_base  = '0;
-    if (grant_job == job_t'(JOB_INCR)) begin
-      operand_a     = SCALE_A_W'(regs_time_incr);
-      operand_b     = regs_time_freq;
-      operand_round = ROUND_INCR;
-      operand_base  = product_t'(regs_time_incr) << SCALE_BASE_SHIFT;
-    end
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (grant_job == job_t'(JOB_BYTE_TIME + port)) begin
-        operand_a     = regs_time_byte_time[port];
-        operand_b     = regs_time_freq;
-        operand_round = ROUND_BYTE_TIME;
-        operand_base  = product_t'(regs_time_byte_time[port]) << SCALE_BASE_SHIFT;
-      end
+      pending_q <= 1'b0;
+    end else if (convert_scale_valid || issue) begin
+      pending_q <= convert_scale_valid;
     end
   end
 
@@ -204,8 +108,6 @@ module hfg_time_scale
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= SCALE_IDLE;
-      job_q           <= '0;
-      last_job_q      <= '0;
       multiplicand_q  <= '0;
       multiplier_q    <= '0;
       step_q          <= '0;
@@ -218,12 +120,11 @@ module hfg_time_scale
         SCALE_IDLE: begin
           if (issue) begin
             state_q        <= SCALE_MULTIPLY;
-            job_q          <= grant_job;
-            multiplicand_q <= SCALE_MULTIPLICAND_W'(operand_a);
-            multiplier_q   <= operand_b;
+            multiplicand_q <= SCALE_MULTIPLICAND_W'(SECOND_NS);
+            multiplier_q   <= convert_scale_seconds;
             step_q         <= '0;
-            sum_q          <= operand_round;
-            carry_q        <= operand_base;
+            sum_q          <= '0;
+            carry_q        <= '0;
           end
         end
         SCALE_MULTIPLY: begin
@@ -248,8 +149,7 @@ module hfg_time_scale
           end
         end
         SCALE_FINISH: begin
-          state_q    <= SCALE_IDLE;
-          last_job_q <= job_q;
+          state_q <= SCALE_IDLE;
         end
         default: begin
           state_q <= SCALE_IDLE;
@@ -258,55 +158,20 @@ module hfg_time_scale
     end
   end
 
-  // Cut the product and saturate
-  always_comb begin
-    if (|sum_q[SCALE_PRODUCT_W-1:INCR_TOP]) begin
-      incr_result = '1;
-    end else begin
-      incr_result = sum_q[INCR_TOP-1:INCR_LSB];
-    end
-    if (|sum_q[SCALE_PRODUCT_W-1:BYTE_TIME_TOP]) begin
-      byte_time_result = '1;
-    end else begin
-      byte_time_result = sum_q[BYTE_TIME_TOP-1:BYTE_TIME_LSB];
-    end
-  end
-
-  // Write the results
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_incr_q <= DEFAULT_FINE_INCR;
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        byte_time_q[port] <= DEFAULT_BYTE_TIME;
-      end
-    end else if (state_q == SCALE_FINISH) begin
-      if (job_q == job_t'(JOB_INCR)) begin
-        count_incr_q <= incr_result;
-      end
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (job_q == job_t'(JOB_BYTE_TIME + port)) begin
-          byte_time_q[port] <= byte_time_result;
-        end
-      end
-    end
-  end
-
+  // Return the offset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       convert_valid_q  <= 1'b0;
       convert_offset_q <= '0;
     end else begin
-      convert_valid_q <= (state_q == SCALE_FINISH) && (job_q == job_t'(JOB_CONVERT));
-      if ((state_q == SCALE_FINISH) && (job_q == job_t'(JOB_CONVERT))) begin
+      convert_valid_q <= (state_q == SCALE_FINISH);
+      if (state_q == SCALE_FINISH) begin
         convert_offset_q <= sum_q[LT_NS_W-1:0];
       end
     end
   end
 
-  assign scale_convert_valid = convert_valid_q;
+  assign scale_convert_valid  = convert_valid_q;
   assign scale_convert_offset = convert_offset_q;
-  assign scale_count_incr = count_incr_q;
-  assign time_byte_time = byte_time_q;
-  assign scale_busy = (|pending_q) || (state_q != SCALE_IDLE);
 
 endmodule

@@ -55,6 +55,13 @@ module hfg_regs_tb;
     wide_t step;
   } jump_t;
 
+  // Written increment and frequency word, with the PREADY cycle of the write
+  typedef struct {
+    longint unsigned ready;
+    incr_t           nominal;
+    freq_t           freq;
+  } incr_change_t;
+
   // Values the specification gives
   localparam word_t SPEC_CT_LATENCY_RESET = 32'h0036_1B58;
   localparam word_t SPEC_CT_LATENCY_MIN = 32'h0033_C66B;
@@ -70,7 +77,9 @@ module hfg_regs_tb;
   localparam word_t SPEC_WINDOW_NS_MASK = 32'h01FF_FFFF;
   localparam int unsigned SPEC_CONVERT_LATENCY = 19;
   localparam int unsigned SPEC_LOAD_LATENCY = 4;
-  localparam int unsigned SPEC_FREQ_UPDATE = 13 * (NUM_PORTS + 2) + 2;
+  localparam int unsigned SPEC_INCR_LATENCY = 11;
+  localparam int unsigned SPEC_PASS_CYCLES = NUM_PORTS + 6;
+  localparam int unsigned SPEC_HEADROOM_SHIFT = 29;
   localparam int unsigned SPEC_STEP_LATENCY = 5;
 
   // Clock, reset and APB
@@ -177,9 +186,28 @@ module hfg_regs_tb;
   bit pon_hold_busy = 1'b0;
   longint unsigned posedges = 0;
   longint unsigned command_edges[$];
-  longint unsigned freq_write_edge = 0;
-  longint unsigned busy_end_edge = 0;
-  bit busy_previous = 1'b0;
+  incr_t written_nominal;
+  word_t written_incr_frac;
+  freq_t written_freq;
+  byte_time_t written_byte_time[NUM_PORTS];
+  word_t written_byte_low[NUM_PORTS];
+  incr_change_t incr_changes[$];
+  longint unsigned scale_write_cycles[$];
+  incr_t effective_nominal;
+  freq_t effective_freq;
+  wide_t model_fine_lt = 0;
+  bit incr_written = 1'b0;
+  longint unsigned incr_write_cycle = 0;
+  bit pass_running = 1'b0;
+  bit pass_stale = 1'b0;
+  longint unsigned pass_start_cycle = 0;
+  byte_time_t pass_byte_time[NUM_PORTS];
+  freq_t pass_freq;
+  byte_time_t model_scaled[NUM_PORTS];
+  longint unsigned time_checks = 0;
+  longint unsigned incr_switches = 0;
+  longint unsigned pass_commits = 0;
+  longint unsigned incr_switches_expected = 0;
   longint unsigned setup_edge = 0;
   longint unsigned flow_write_cycles[$];
   longint unsigned pon_write_cycles[$];
@@ -367,18 +395,22 @@ module hfg_regs_tb;
     return tod;
   endfunction
 
-  // Effective increment at 2^-40 ns: rounded half up
+  // Effective increment at 2^-40 ns: rounded half up and saturated
   function automatic wide_t model_incr(incr_t nominal, freq_t freq);
     wide_t base;
+    wide_t increment;
     base = wide_t'({nominal.ns, nominal.frac});
-    return (base <<< 8) + ((base * wide_t'($signed(freq)) + (wide_t'(1) <<< 31)) >>> 32);
+    increment = (base <<< 8) + ((base * wide_t'($signed(freq)) + (wide_t'(1) <<< 31)) >>> 32);
+    if (increment >= (wide_t'(1) <<< 44)) increment = (wide_t'(1) <<< 44) - 1;
+    return increment;
   endfunction
 
-  // Scaled byte time: rounded up at 2^-40 ns and saturated
+  // Scaled byte time with its headroom: rounded up at 2^-40 ns and saturated
   function automatic wide_t model_byte_time(byte_time_t byte_time, freq_t freq);
     wide_t scaled;
-    scaled = wide_t'(byte_time) +
-        ((wide_t'(byte_time) * wide_t'($signed(freq)) + TWO_40 - 1) >>> 40);
+    wide_t scale;
+    scale  = wide_t'($signed(freq)) + (wide_t'(1) <<< SPEC_HEADROOM_SHIFT);
+    scaled = wide_t'(byte_time) + ((wide_t'(byte_time) * scale + TWO_40 - 1) >>> 40);
     if (scaled >= TWO_40) scaled = TWO_40 - 1;
     return scaled;
   endfunction
@@ -436,6 +468,141 @@ module hfg_regs_tb;
     end
   end
 
+  // Merge the strobed bytes of a write into a register value
+  function automatic word_t merge_strobes(word_t old_value, word_t data, logic [3:0] strb);
+    word_t merged;
+    merged = old_value;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strb[lane]) merged[8*lane+:8] = data[8*lane+:8];
+    end
+    return merged;
+  endfunction
+
+  // Put the time base model back to its reset state
+  function automatic void reset_time_model();
+    byte_time_t default_byte_time;
+    default_byte_time = 40'(header("PORT_BYTE_TIME_HI_RESET") << 32 |
+                            header("PORT_BYTE_TIME_LO_RESET"));
+    written_nominal = '{ns: 4'(header("TIME_INCR_NS_RESET")),
+                        frac: 32'(header("TIME_INCR_FRAC_RESET"))};
+    written_incr_frac = written_nominal.frac;
+    written_freq = '0;
+    effective_nominal = written_nominal;
+    effective_freq = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      written_byte_time[port] = default_byte_time;
+      written_byte_low[port]  = default_byte_time[31:0];
+      model_scaled[port]      = 40'(model_byte_time(default_byte_time, '0));
+    end
+    incr_changes.delete();
+    scale_write_cycles.delete();
+    model_fine_lt = 0;
+    incr_written  = 1'b0;
+    pass_running  = 1'b0;
+    pass_stale    = 1'b0;
+  endfunction
+
+  // Follow a completed write of a time base register, in the cycle of its PREADY
+  function automatic void note_time_write(int unsigned address, word_t data, logic [3:0] strb);
+    longint unsigned ready;
+    ready = posedges;
+    if (address == header("TIME_INCR_FRAC")) begin
+      written_incr_frac = merge_strobes(written_nominal.frac, data, strb);
+    end else if (address == header("TIME_INCR_NS")) begin
+      written_nominal.ns   = 4'(merge_strobes(word_t'(written_nominal.ns), data, strb));
+      written_nominal.frac = written_incr_frac;
+      incr_changes.push_back('{ready, written_nominal, written_freq});
+      incr_written     = 1'b1;
+      incr_write_cycle = ready;
+    end else if (address == header("TIME_FREQ")) begin
+      written_freq = freq_t'(merge_strobes(word_t'(written_freq), data, strb));
+      incr_changes.push_back('{ready, written_nominal, written_freq});
+      scale_write_cycles.push_back(ready);
+      incr_written     = 1'b1;
+      incr_write_cycle = ready;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (address == port_address("PORT_BYTE_TIME_LO", port)) begin
+          written_byte_low[port] = merge_strobes(written_byte_time[port][31:0], data, strb);
+        end else if (address == port_address("PORT_BYTE_TIME_HI", port)) begin
+          written_byte_time[port] = {
+            8'(merge_strobes(word_t'(written_byte_time[port][39:32]), data, strb)),
+            written_byte_low[port]
+          };
+          scale_write_cycles.push_back(ready);
+        end
+      end
+    end
+  endfunction
+
+  // Check LT, the scaled byte times and update busy in every cycle against the specification.
+  // At a rising edge the signals still hold the cycle that ends there, whose writes are noted.
+  always @(posedge clk) begin
+    longint unsigned current;
+    bit              written;
+    bit              running;
+    bit              start;
+    bit              busy;
+    wide_t           increment;
+    current = posedges;
+    if (!rst_n) begin
+      reset_time_model();
+    end else begin
+      time_checks++;
+      check(lt_linear(time_lt) == ((model_fine_lt >>> 8) & ((wide_t'(1) <<< 80) - 1)), $sformatf(
+            "LT %h in cycle %0d, model %h", lt_linear(time_lt), current, model_fine_lt >>> 8));
+
+      // Byte time passes
+      written = 1'b0;
+      while (scale_write_cycles.size() != 0 && scale_write_cycles[0] <= current) begin
+        written = 1'b1;
+        void'(scale_write_cycles.pop_front());
+      end
+      running = pass_running && current > pass_start_cycle &&
+          current < pass_start_cycle + SPEC_PASS_CYCLES;
+      start = (written || pass_stale) && !running;
+      busy = start || running ||
+          (incr_written && current - incr_write_cycle < SPEC_INCR_LATENCY);
+      check(time_regs_busy == busy, $sformatf(
+            "update busy %0d in cycle %0d, model %0d", time_regs_busy, current, busy));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        check(time_byte_time[port] == model_scaled[port], $sformatf(
+              "port %0d scaled byte time %h in cycle %0d, model %h",
+              port,
+              time_byte_time[port],
+              current,
+              model_scaled[port]
+              ));
+      end
+      if (running && written) pass_stale = 1'b1;
+      if (start) begin
+        pass_stale       = 1'b0;
+        pass_running     = 1'b1;
+        pass_start_cycle = current;
+        pass_byte_time   = written_byte_time;
+        pass_freq        = written_freq;
+      end
+      if (pass_running && current + 1 == pass_start_cycle + SPEC_PASS_CYCLES) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          model_scaled[port] = 40'(model_byte_time(pass_byte_time[port], pass_freq));
+        end
+        pass_running = 1'b0;
+        pass_commits++;
+      end
+
+      // The increment of the next cycle comes from writes at least eleven cycles old
+      increment = model_incr(effective_nominal, effective_freq);
+      while (incr_changes.size() != 0 &&
+             incr_changes[0].ready + SPEC_INCR_LATENCY <= current + 1) begin
+        effective_nominal = incr_changes[0].nominal;
+        effective_freq    = incr_changes[0].freq;
+        void'(incr_changes.pop_front());
+      end
+      if (model_incr(effective_nominal, effective_freq) != increment) incr_switches++;
+      model_fine_lt = model_fine_lt + model_incr(effective_nominal, effective_freq);
+    end
+  end
+
   // Count rising edges, so that a monitor and a task agree on which edge samples a signal
   always @(posedge clk) begin
     posedges <= posedges + 1;
@@ -454,13 +621,6 @@ module hfg_regs_tb;
       pon_write_index.push_back(regs_pon_pattern_index);
       pon_write_pattern.push_back(regs_pon_pattern);
     end
-    if (rst_n && regs_time_freq_write) begin
-      freq_write_edge <= posedges;
-    end
-    if (rst_n && busy_previous && !time_regs_busy) begin
-      busy_end_edge <= posedges;
-    end
-    busy_previous <= time_regs_busy;
     if (rst_n && (regs_time_tod_load || regs_time_tod_step)) begin
       command_edges.push_back(posedges);
     end
@@ -653,6 +813,7 @@ module hfg_regs_tb;
     end
     rdata  = apb_prdata;
     slverr = apb_pslverr;
+    if (write && !slverr) note_time_write(address, wdata, strb);
     @(negedge clk);
     apb_psel    = 1'b0;
     apb_penable = 1'b0;
@@ -719,8 +880,11 @@ module hfg_regs_tb;
   function automatic void build_model(ref register_t model[$]);
     wide_t default_incr;
     word_t reserve_mask;
+    byte_time_t default_scaled;
     default_incr = model_incr('{ns: 4'(header("TIME_INCR_NS_RESET")),
                                 frac: 32'(header("TIME_INCR_FRAC_RESET"))}, '0);
+    default_scaled = 40'(model_byte_time(
+        40'(header("PORT_BYTE_TIME_HI_RESET") << 32 | header("PORT_BYTE_TIME_LO_RESET")), '0));
     reserve_mask = word_t'((64'd1 << CELL_COUNT_W) - 1);
     model.delete();
     model.push_back('{"ID", -1, word_t'(header("ID_VALUE")), RO, '0, 1});
@@ -772,10 +936,8 @@ module hfg_regs_tb;
                       32'hFF, 0});
       model.push_back('{"PORT_INGRESS_LATENCY", port, '0, RW, '1, 1});
       model.push_back('{"PORT_EGRESS_LATENCY", port, '0, RW, '1, 1});
-      model.push_back('{"PORT_SCALED_LO", port, word_t'(header("PORT_BYTE_TIME_LO_RESET")), RO, '0,
-                      0});
-      model.push_back('{"PORT_SCALED_HI", port, word_t'(header("PORT_BYTE_TIME_HI_RESET")), RO, '0,
-                      0});
+      model.push_back('{"PORT_SCALED_LO", port, default_scaled[31:0], RO, '0, 0});
+      model.push_back('{"PORT_SCALED_HI", port, word_t'(default_scaled[39:32]), RO, '0, 0});
     end
     model.push_back('{"FLOW_INDEX", -1, '0, RW, word_t'(NUM_FLOWS - 1), 1});
     model.push_back('{"FLOW_DA_LO", -1, '0, RW, '1, 1});
@@ -1564,12 +1726,6 @@ module hfg_regs_tb;
   task automatic set_freq(input freq_t freq);
     apb_write(header("TIME_FREQ"), word_t'(freq));
     wait_status(word_t'(header("TIME_STATUS_UPDATE_BUSY")), 1'b0, "update done");
-    check(busy_end_edge > freq_write_edge && busy_end_edge - freq_write_edge <= SPEC_FREQ_UPDATE,
-          $sformatf(
-          "frequency update took %0d cycles, at most %0d",
-          busy_end_edge - freq_write_edge,
-          SPEC_FREQ_UPDATE
-          ));
     wait_cycles(8);
   endtask
 
@@ -1688,6 +1844,109 @@ module hfg_regs_tb;
     end
     set_freq('0);
     check_rate(nominal, '0, byte_times, 1000);
+  endtask
+
+  // Wait until every written value is in use, then check the changes the monitor saw. Writes
+  // during a pass share the next one, so the number of passes lies between the given bounds.
+  task automatic settle_updates(input longint unsigned switches, input longint unsigned commits,
+                                input longint unsigned passes_least,
+                                input longint unsigned passes_most, input string what);
+    wait_status(word_t'(header("TIME_STATUS_UPDATE_BUSY")), 1'b0, "update done");
+    check(incr_switches - switches == incr_switches_expected, $sformatf(
+          "%s: %0d increment changes, expected %0d",
+          what,
+          incr_switches - switches,
+          incr_switches_expected
+          ));
+    check(pass_commits - commits >= passes_least && pass_commits - commits <= passes_most,
+          $sformatf(
+          "%s: %0d byte time passes, expected %0d to %0d",
+          what,
+          pass_commits - commits,
+          passes_least,
+          passes_most
+          ));
+    $display("[regs] update timing: %s matched the model in every cycle (%0d passes)", what,
+             pass_commits - commits);
+  endtask
+
+  // Writes of every kind, alone, back to back and during conversions. The time base monitor
+  // checks LT, the scaled byte times and update busy in every cycle.
+  task automatic test_update_timing();
+    longint unsigned switches;
+    longint unsigned commits;
+    longint unsigned checks;
+    byte_time_t      default_byte_time;
+    tod_t            target;
+    lt_t             pon_lt;
+    bit              pon_error;
+    $display("[regs] update timing: exact cycles of increment, frequency and byte time writes");
+    default_byte_time = 40'(header("PORT_BYTE_TIME_HI_RESET") << 32 |
+                            header("PORT_BYTE_TIME_LO_RESET"));
+    checks = time_checks;
+
+    // Each kind of write alone
+    switches = incr_switches;
+    commits = pass_commits;
+    incr_switches_expected = 1;
+    apb_write(header("TIME_INCR_FRAC"), 32'h1234_5679);
+    apb_write(header("TIME_INCR_NS"), 32'd3);
+    settle_updates(switches, commits, 0, 0, "increment write");
+
+    switches = incr_switches;
+    commits = pass_commits;
+    apb_write(header("TIME_FREQ"), 32'sd219902326);
+    settle_updates(switches, commits, 1, 1, "frequency write");
+
+    switches = incr_switches;
+    commits = pass_commits;
+    incr_switches_expected = 0;
+    set_byte_time(0, 40'h66_6666_6667);
+    settle_updates(switches, commits, 1, 1, "byte time write");
+
+    // Back to back, each write while the one before is still in progress
+    switches = incr_switches;
+    commits = pass_commits;
+    incr_switches_expected = 4;
+    apb_write(header("TIME_FREQ"), -32'sd219902326);
+    apb_write(header("TIME_FREQ"), 32'sd109951163);
+    apb_write(header("TIME_INCR_NS"), 32'd2);
+    apb_write(port_address("PORT_BYTE_TIME_HI", NUM_PORTS - 1), 32'h0000_0057);
+    apb_write(header("TIME_FREQ"), -32'sd109951163);
+    settle_updates(switches, commits, 2, 4, "back-to-back writes");
+
+    // Writes while a register conversion and a PON conversion run
+    switches = incr_switches;
+    commits = pass_commits;
+    incr_switches_expected = 2;
+    target = '{sec: 48'd5, ns: 30'd123_456_789, frac: 32'h8000_0000};
+    apb_write(header("CONV_TOD_FRAC"), target.frac);
+    apb_write(header("CONV_TOD_NS"), word_t'(target.ns));
+    apb_write(header("CONV_TOD_SEC_LO"), target.sec[31:0]);
+    apb_write(header("CONV_TOD_SEC_HI"), word_t'(target.sec[47:32]));
+    fork
+      pon_convert(target, pon_lt, pon_error);
+      begin
+        apb_write(header("TIME_COMMAND"), word_t'(header("TIME_COMMAND_CONVERT")));
+        apb_write(header("TIME_FREQ"), 32'sd219902326);
+        set_byte_time(1, default_byte_time);
+        apb_write(header("TIME_INCR_FRAC"), 32'(header("TIME_INCR_FRAC_RESET")));
+        apb_write(header("TIME_INCR_NS"), 32'(header("TIME_INCR_NS_RESET")));
+      end
+    join
+    wait_status(word_t'(header("TIME_STATUS_CONVERT_DONE")), 1'b1, "conversion done");
+    check(!pon_error, "PON conversion during updates");
+    settle_updates(switches, commits, 1, 2, "writes during conversions");
+
+    // Back to the defaults
+    switches = incr_switches;
+    commits = pass_commits;
+    incr_switches_expected = 1;
+    set_byte_time(0, default_byte_time);
+    set_byte_time(NUM_PORTS - 1, default_byte_time);
+    apb_write(header("TIME_FREQ"), '0);
+    settle_updates(switches, commits, 1, 3, "return to the defaults");
+    check(time_checks - checks > 100, "time base monitor ran");
   endtask
 
   // Convert a ToD and compare with LT + (ToD - sampled ToD)
@@ -2622,6 +2881,7 @@ module hfg_regs_tb;
     test_flow_commit();
     test_tod();
     test_frequency(long_run);
+    test_update_timing();
     test_lone_pon_conversion();
     test_conversion();
     test_arbiter(1'b0);

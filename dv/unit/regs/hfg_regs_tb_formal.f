@@ -4,6 +4,8 @@ rtl/pon/hfg_pon_pkg.sv
 rtl/booker/hfg_booker_pkg.sv
 rtl/time/hfg_time_pkg.sv
 rtl/regs/hfg_regs_pkg.sv
+rtl/time/hfg_time_product.sv
+rtl/time/hfg_time_byte_scale.sv
 rtl/time/hfg_time_scale.sv
 rtl/time/hfg_time_convert.sv
 rtl/time/hfg_time_convert_arbiter.sv

@@ -10,7 +10,7 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang --top hfg_time_split_formal hfg_build_pkg.sv hfg_pkg.sv hfg_time_pkg.sv hfg_time_scale.sv hfg_time_convert.sv hfg_time_convert_arbiter.sv hfg_time_base.sv hfg_time_split_formal.sv
+read_slang --top hfg_time_split_formal hfg_build_pkg.sv hfg_pkg.sv hfg_time_pkg.sv hfg_time_product.sv hfg_time_byte_scale.sv hfg_time_scale.sv hfg_time_convert.sv hfg_time_convert_arbiter.sv hfg_time_base.sv hfg_time_split_formal.sv
 prep -top hfg_time_split_formal
 opt -fast
 
@@ -18,6 +18,8 @@ opt -fast
 rtl/build/formal/hfg_build_pkg.sv
 rtl/pkg/hfg_pkg.sv
 rtl/time/hfg_time_pkg.sv
+rtl/time/hfg_time_product.sv
+rtl/time/hfg_time_byte_scale.sv
 rtl/time/hfg_time_scale.sv
 rtl/time/hfg_time_convert.sv
 rtl/time/hfg_time_convert_arbiter.sv
