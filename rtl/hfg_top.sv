@@ -5,7 +5,10 @@ module hfg_top
   import hfg_regs_pkg::*;
   import hfg_pon_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    // Test only: a narrower booking time wraps in reach of a simulation
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -263,7 +266,9 @@ module hfg_top
   logic           [NUM_PORTS-1:0] booker_regs_window_pending;
 
   // Egress slot booker
-  hfg_booker u_booker (
+  hfg_booker #(
+      .BOOK_NS_W(BOOK_NS_W)
+  ) u_booker (
       .clk                            (clk),
       .rst_n                          (reset_core_n),
       .mode_booker_header_valid       (mode_booker_header_valid),
@@ -293,7 +298,9 @@ module hfg_top
   );
 
   // Egress launcher
-  hfg_launcher u_launcher (
+  hfg_launcher #(
+      .BOOK_NS_W(BOOK_NS_W)
+  ) u_launcher (
       .clk                        (clk),
       .rst_n                      (reset_core_n),
       .booker_launch_valid        (booker_launch_valid),

@@ -2,7 +2,9 @@
 module hfg_booker_calendar_checker
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    candidate_valid_q,
@@ -44,6 +46,8 @@ module hfg_booker_calendar_checker
     input logic                                    launch_calendar_ready
 );
 
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
+
   // Check only after the first reset, because the design starts from unknown values
   bit reset_seen;
   always @(posedge clk or negedge rst_n) begin
@@ -84,7 +88,7 @@ module hfg_booker_calendar_checker
       booked_q <= 1'b1;
       last_start_q <= departure.start;
       last_end_q <= finish_bt;
-    end else if (bt_before(last_end_q, time_calendar_now)) begin
+    end else if (book_before(BOOK_W, last_end_q, time_calendar_now)) begin
       // A booking that has ended is dropped from view before its time can wrap
       last_start_q <= time_calendar_now;
       last_end_q   <= time_calendar_now;
@@ -107,9 +111,9 @@ module hfg_booker_calendar_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_booking && window_current_q.valid |->
       !fine_before(
-      bt_to_fine(window_current_q.guard), booking_finish
-  ) || !bt_before(
-      departure.start, window_current_q.stop
+      BOOK_W, bt_to_fine(window_current_q.guard), booking_finish
+  ) || !book_before(
+      BOOK_W, departure.start, window_current_q.stop
   ))
   else
     $error(
@@ -129,9 +133,9 @@ module hfg_booker_calendar_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_booking && window_next_q.valid |->
       !fine_before(
-      bt_to_fine(window_next_q.guard), booking_finish
-  ) || !bt_before(
-      departure.start, window_next_q.stop
+      BOOK_W, bt_to_fine(window_next_q.guard), booking_finish
+  ) || !book_before(
+      BOOK_W, departure.start, window_next_q.stop
   ))
   else
     $error(
@@ -152,9 +156,9 @@ module hfg_booker_calendar_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       best_effort_booking && window_current_q.valid |->
       !fine_before(
-      bt_to_fine(window_current_q.limit), booking_finish
-  ) || !bt_before(
-      departure.start, window_current_q.stop
+      BOOK_W, bt_to_fine(window_current_q.limit), booking_finish
+  ) || !book_before(
+      BOOK_W, departure.start, window_current_q.stop
   ))
   else
     $error(
@@ -163,21 +167,23 @@ module hfg_booker_calendar_checker
 
   protected_guard_open :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      push && departure.protect |-> departure.guard_limit == departure.start + GUARD_OPEN)
+      push && departure.protect |-> book_equal(
+      BOOK_W, departure.guard_limit, departure.start + book_open(BOOK_W)
+  ))
   else $error("protected booking at %h carries a guard limit", $sampled(departure.start));
 
   // Deferral
   held_request_waits :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      best_effort_take && hold_valid_q |-> !bt_before(
-      $past(time_calendar_setup), hold_stop_q
+      best_effort_take && hold_valid_q |-> !book_before(
+      BOOK_W, $past(time_calendar_setup), hold_stop_q
   ))
   else $error("deferred best-effort request taken before its window could close");
 
   held_request_after_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      book_tail && select_best_effort_q && hold_valid_q |-> !bt_before(
-      departure.start, hold_stop_q
+      book_tail && select_best_effort_q && hold_valid_q |-> !book_before(
+      BOOK_W, departure.start, hold_stop_q
   ))
   else
     $error(
@@ -215,8 +221,8 @@ module hfg_booker_calendar_checker
 
   // Bookings
   no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push && booked_q |-> !bt_before(
-      departure.start, last_end_q
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push && booked_q |-> !book_before(
+      BOOK_W, departure.start, last_end_q
   ))
   else
     $error(
@@ -230,8 +236,8 @@ module hfg_booker_calendar_checker
     );
 
   departure_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push && booked_q |-> bt_before(
-      last_start_q, departure.start
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push && booked_q |-> book_before(
+      BOOK_W, last_start_q, departure.start
   ))
   else
     $error(
@@ -239,14 +245,14 @@ module hfg_booker_calendar_checker
     );
 
   ends_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push |-> bt_before(
-      departure.start, finish_bt
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push |-> book_before(
+      BOOK_W, departure.start, finish_bt
   ))
   else $error("booking at %h ends at %h", $sampled(departure.start), $sampled(finish_bt));
 
   store_forward_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) book_tail |-> !bt_before(
-      departure.start, select_horizon_q
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) book_tail |-> !book_before(
+      BOOK_W, departure.start, select_horizon_q
   ))
   else
     $error(
@@ -261,8 +267,8 @@ module hfg_booker_calendar_checker
 
   cut_through_meets_setup :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      grant |-> departure.cut_through && !bt_before(
-      departure.start, time_calendar_setup
+      grant |-> departure.cut_through && !book_before(
+      BOOK_W, departure.start, time_calendar_setup
   ))
   else
     $error(
@@ -288,8 +294,8 @@ module hfg_booker_calendar_checker
   else $error("calendar started steps in consecutive cycles");
 
   next_free_current :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) settled_q == 2'b11 |-> !bt_before(
-      next_free_q[FINE_W-1-:BT_W], $past(time_calendar_now)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) settled_q == 2'b11 |-> !book_before(
+      BOOK_W, next_free_q[FINE_W-1-:BT_W], $past(time_calendar_now)
   ))
   else $error("next-free %h fell behind now", $sampled(next_free_q[FINE_W-1-:BT_W]));
 
@@ -385,7 +391,9 @@ module hfg_booker_calendar_checker
 
 endmodule
 
-bind hfg_calendar hfg_booker_calendar_checker calendar_checker (
+bind hfg_calendar hfg_booker_calendar_checker #(
+    .BOOK_NS_W(BOOK_NS_W)
+) calendar_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .candidate_valid_q       (candidate_valid_q),

@@ -2,7 +2,9 @@
 module hfg_booker_checker
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           mode_booker_header_valid,
@@ -29,6 +31,17 @@ module hfg_booker_checker
     input window_commit_t                 regs_booker_window_commit_data,
     input bt_t                            horizon_q
 );
+
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
+
+  // Departure without its start and guard limit
+  function automatic departure_t held_fields(departure_t departure);
+    departure_t fields;
+    fields = departure;
+    fields.start = '0;
+    fields.guard_limit = '0;
+    return fields;
+  endfunction
 
   // Check only after the first reset, because the design starts from unknown values
   bit reset_seen;
@@ -151,7 +164,8 @@ module hfg_booker_checker
     // A best-effort departure limited by a window may launch a period late and still clear it
     best_effort_slack :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        launch && !booker_launch_departure[port].protect |-> !bt_before(
+        launch && !booker_launch_departure[port].protect |-> !book_before(
+        BOOK_W,
         booker_launch_departure[port].guard_limit,
         booker_launch_departure[port].start + time_booker_period
     ))
@@ -167,18 +181,27 @@ module hfg_booker_checker
           )
       );
 
+    // An aged departure waits with its start following LT, always already passed
     departure_held :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         booker_launch_valid[port] && !launch_booker_ready[port] |=>
-        booker_launch_valid[port] && $stable(
+        booker_launch_valid[port] && (held_fields(
         booker_launch_departure[port]
-    ))
+    ) == $past(
+        held_fields(booker_launch_departure[port])
+    )) && ($stable(
+        booker_launch_departure[port].start
+    ) || book_before(
+        BOOK_W, booker_launch_departure[port].start, time_booker_now
+    )))
     else $error("port %0d: departure changed before it was taken", port);
   end
 
 endmodule
 
-bind hfg_booker hfg_booker_checker booker_checker (
+bind hfg_booker hfg_booker_checker #(
+    .BOOK_NS_W(BOOK_NS_W)
+) booker_checker (
     .clk                            (clk),
     .rst_n                          (rst_n),
     .mode_booker_header_valid       (mode_booker_header_valid),

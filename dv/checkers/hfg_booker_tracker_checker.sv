@@ -2,7 +2,9 @@
 module hfg_booker_tracker_checker
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             booker_tracker_read_slot,
@@ -22,6 +24,8 @@ module hfg_booker_tracker_checker
     input window_view_t                     tracker_calendar_view
 );
 
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
+
   // Check only after the first reset, because the design starts from unknown values
   bit reset_seen;
   always @(posedge clk or negedge rst_n) begin
@@ -34,8 +38,8 @@ module hfg_booker_tracker_checker
   // Windows come in order and never overlap
   for (genvar slot = 0; slot + 1 < WINDOW_SLOTS; slot++) begin : g_order
     windows_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(filled_q) > slot + 1 |-> !bt_before(
-        slot_start[slot+1], slot_stop[slot]
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(filled_q) > slot + 1 |-> !book_before(
+        BOOK_W, slot_start[slot+1], slot_stop[slot]
     ))
     else
       $error(
@@ -52,22 +56,22 @@ module hfg_booker_tracker_checker
   end
 
   windows_open :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) filled_q != '0 |-> bt_before(
-      slot_start[0], slot_stop[0]
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) filled_q != '0 |-> book_before(
+      BOOK_W, slot_start[0], slot_stop[0]
   ))
   else $error("window at %h has no length", $sampled(slot_start[0]));
 
   passed_before_current :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      passed_valid_q && filled_q != '0 |-> !bt_before(
-      slot_start[0], passed_stop_q
+      passed_valid_q && filled_q != '0 |-> !book_before(
+      BOOK_W, slot_start[0], passed_stop_q
   ))
   else $error("current window starts before the end of the window passed");
 
   // The window passed lies behind the horizon, which never moves back
   passed_behind_horizon :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) passed_valid_q |-> !bt_before(
-      horizon_q, passed_stop_q
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) passed_valid_q |-> !book_before(
+      BOOK_W, horizon_q, passed_stop_q
   ))
   else
     $error(
@@ -108,7 +112,9 @@ module hfg_booker_tracker_checker
 
 endmodule
 
-bind hfg_window_tracker hfg_booker_tracker_checker tracker_checker (
+bind hfg_window_tracker hfg_booker_tracker_checker #(
+    .BOOK_NS_W(BOOK_NS_W)
+) tracker_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .booker_tracker_read_slot(booker_tracker_read_slot),

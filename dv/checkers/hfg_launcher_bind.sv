@@ -1,5 +1,7 @@
 // Egress port launcher checker binding
-bind hfg_launch_port hfg_launcher_checker launcher_checker (
+bind hfg_launch_port hfg_launcher_checker #(
+    .BOOK_NS_W(BOOK_NS_W)
+) launcher_checker (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .booker_launch_valid      (booker_launch_valid),

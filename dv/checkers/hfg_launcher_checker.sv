@@ -2,7 +2,9 @@
 module hfg_launcher_checker
   import hfg_pkg::*;
   import hfg_launch_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input logic                         clk,
     input logic                         rst_n,
     // ports of the launcher
@@ -51,6 +53,8 @@ module hfg_launcher_checker
   localparam int unsigned TIME_W = LT_NS_W + FRAC_W + BYTE_TIME_FRAC_W - FRAC_W;
   localparam int unsigned CHUNK_SHIFT = $clog2(CHUNK_BYTES);
   localparam int unsigned WIDE_W = LT_NS_W + BT_FRAC_W;
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
+  localparam bt_t BOOK_MASK = (bt_t'(1) << BOOK_W) - 1'b1;
 
   // Booking time without wrap, over the whole LT range
   typedef logic [WIDE_W-1:0] wide_t;
@@ -63,9 +67,9 @@ module hfg_launcher_checker
   function automatic wide_t unwrap(bt_t start, lt_t lt);
     bt_t difference;
     bt_t behind;
-    difference = start - lt_to_bt(lt);
-    behind = lt_to_bt(lt) - start;
-    if (difference[BT_W-1:BT_W-2] == '0) return wide(lt) + wide_t'(difference);
+    difference = (start - lt_to_bt(lt)) & BOOK_MASK;
+    behind = (lt_to_bt(lt) - start) & BOOK_MASK;
+    if ((difference >> (BOOK_W - 2)) == '0) return wide(lt) + wide_t'(difference);
     return wide(lt) - wide_t'(behind);
   endfunction
 
@@ -144,8 +148,8 @@ module hfg_launcher_checker
             booker_launch_departure.guard_limit, time_launch_lt
         );
         guard_open_q[intake_count_q%QUEUE_DEPTH] <=
-            (booker_launch_departure.guard_limit - booker_launch_departure.start) >=
-            (bt_t'(1) << (BT_W - 2));
+            ((booker_launch_departure.guard_limit - booker_launch_departure.start) & BOOK_MASK) >=
+            (bt_t'(1) << (BOOK_W - 2));
         intake_count_q <= intake_count_q + 1;
       end
       if (retire) retire_count_q <= retire_count_q + 1;

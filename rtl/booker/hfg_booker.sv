@@ -2,7 +2,9 @@
 module hfg_booker
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           mode_booker_header_valid,
@@ -33,6 +35,13 @@ module hfg_booker
     input  logic                           buffer_booker_release_ready,
     output booker_event_t  [NUM_PORTS-1:0] booker_stats_event
 );
+
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
+
+  // A narrower booking time must still hold the longest booking lead within a quarter range
+  if (BOOK_NS_W < 21 || BOOK_NS_W > BT_NS_W) begin : g_bad_book_width
+    $error("hfg_booker BOOK_NS_W must lie from 21 to BT_NS_W");
+  end
 
   // First header stage: duration products and the PTP-adjusted departure
   typedef struct packed {
@@ -172,8 +181,8 @@ module hfg_booker
       mode_booker_header.earliest - gap_q : mode_booker_header.earliest;
 
   // Offer a header in its first two cycles, unless the launcher could no longer meet it
-  assign header_offer[0].valid = mode_booker_header_valid && !bt_before(
-      mode_booker_header.earliest, time_booker_setup
+  assign header_offer[0].valid = mode_booker_header_valid && !book_before(
+      BOOK_W, mode_booker_header.earliest, time_booker_setup
   );
   assign header_offer[0].protect = mode_booker_header.protect;
   assign header_offer[0].ptp = mode_booker_header.status.ptp_event;
@@ -181,8 +190,8 @@ module hfg_booker
   assign header_offer[0].departure = mode_booker_header.earliest;
   assign header_offer[0].departure_adjusted = header_departure_adjusted;
 
-  assign header_offer[1].valid = first_valid_q && !first_taken_q && !bt_before(
-      header_first_q.request.earliest, time_booker_setup
+  assign header_offer[1].valid = first_valid_q && !first_taken_q && !book_before(
+      BOOK_W, header_first_q.request.earliest, time_booker_setup
   );
   assign header_offer[1].protect = header_first_q.request.protect;
   assign header_offer[1].ptp = header_first_q.request.status.ptp_event;
@@ -303,7 +312,9 @@ module hfg_booker
         .table_tracker_entry     (table_entry)
     );
 
-    hfg_window_tracker window_tracker (
+    hfg_window_tracker #(
+        .BOOK_NS_W(BOOK_NS_W)
+    ) window_tracker (
         .clk                        (clk),
         .rst_n                      (rst_n),
         .booker_tracker_read_slot   (read_slot_q),
@@ -328,7 +339,8 @@ module hfg_booker
     assign booker_regs_window_pending[port] = locked;
 
     hfg_calendar #(
-        .PORT(port_t'(port))
+        .PORT     (port_t'(port)),
+        .BOOK_NS_W(BOOK_NS_W)
     ) calendar (
         .clk                          (clk),
         .rst_n                        (rst_n),

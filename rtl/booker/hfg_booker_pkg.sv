@@ -34,8 +34,10 @@ package hfg_booker_pkg;
     overhead_word_t carry;
   } overhead_time_t;
 
-  // Guard limit offset while no window exists: the latest time still ahead of the start
-  localparam bt_t GUARD_OPEN = {1'b0, {(BT_W - 1) {1'b1}}};
+  // Queue age tick at a quarter of the booking range, for departures that may wait longer
+  localparam int unsigned DEPARTURE_TICK_OFFSET = 3;
+  localparam int unsigned DEPARTURE_AGE_W = 3;
+  localparam int unsigned DEPARTURE_LATE = 5;
 
   // Window tables: offsets and cycle time in whole nanoseconds
   localparam int unsigned WINDOW_NS_W = 25;
@@ -216,11 +218,32 @@ package hfg_booker_pkg;
     return {split.carry ? split.high_carry : split.high, split.low};
   endfunction
 
-  // Wrap-aware order at 2^-40 ns
-  function automatic logic fine_before(fine_t a, fine_t b);
+  // Wrap-aware order at 2^-40 ns over the booking width in use
+  function automatic logic fine_before(int unsigned width, fine_t a, fine_t b);
     fine_t difference;
     difference = a - b;
-    return difference[FINE_W-1];
+    return 1'(difference >> (width + RESIDUE_W - 1));
+  endfunction
+
+  // Wrap-aware order of booking times over the booking width in use
+  // Bits above the width may differ between two equal times, so no compare reads them.
+  function automatic logic book_before(int unsigned width, bt_t a, bt_t b);
+    bt_t difference;
+    difference = a - b;
+    return 1'(difference >> (width - 1));
+  endfunction
+
+  function automatic logic book_equal(int unsigned width, bt_t a, bt_t b);
+    return ((a ^ b) << (BT_W - width)) == '0;
+  endfunction
+
+  function automatic bt_t book_max(int unsigned width, bt_t a, bt_t b);
+    return book_before(width, a, b) ? b : a;
+  endfunction
+
+  // Guard limit offset while no window exists: the latest time still ahead of the start
+  function automatic bt_t book_open(int unsigned width);
+    return (bt_t'(1) << (width - 1)) - 1'b1;
   endfunction
 
   // Whole nanoseconds as booking time

@@ -3,7 +3,8 @@ module hfg_calendar
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
 #(
-    parameter port_t PORT = '0
+    parameter port_t       PORT      = '0,
+    parameter int unsigned BOOK_NS_W = BT_NS_W
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -38,6 +39,8 @@ module hfg_calendar
     output booker_event_t                  calendar_stats_event
 );
 
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
+
   // Request taken for a calendar step
   typedef struct packed {
     logic      header;
@@ -57,6 +60,12 @@ module hfg_calendar
     products_t products;
   } intake_second_t;
 
+  // Departure as queued, with a note that its guard limit never fires
+  typedef struct packed {
+    logic       guard_open;
+    departure_t departure;
+  } queued_departure_t;
+
   // Tail request fields carried into the departure entry
   typedef struct packed {
     logic       protect;
@@ -71,140 +80,146 @@ module hfg_calendar
   } payload_t;
 
   // Intake arbitration
-  logic           [          NUM_PORTS-1:0] tail_request;
-  logic           [          NUM_PORTS-1:0] tail_eligible;
-  logic           [          NUM_PORTS-1:0] tail_pick;
-  port_t                                    intake_pointer_q;
-  book_req_t                                picked_request;
-  logic                                     accept;
-  logic                                     drop;
-  logic                                     drop_space;
-  logic                                     protected_space;
-  logic                                     best_effort_space;
-  logic           [                    1:0] protected_inflight;
-  logic           [                    1:0] best_effort_inflight;
+  logic              [          NUM_PORTS-1:0] tail_request;
+  logic              [          NUM_PORTS-1:0] tail_eligible;
+  logic              [          NUM_PORTS-1:0] tail_pick;
+  port_t                                       intake_pointer_q;
+  book_req_t                                   picked_request;
+  logic                                        accept;
+  logic                                        drop;
+  logic                                        drop_space;
+  logic                                        protected_space;
+  logic                                        best_effort_space;
+  logic              [                    1:0] protected_inflight;
+  logic              [                    1:0] best_effort_inflight;
 
   // Intake pipeline
-  logic                                     first_valid_q;
-  book_req_t                                intake_first_q;
-  logic                                     second_valid_q;
-  intake_second_t                           intake_second_q;
-  queued_t                                  intake_queued;
+  logic                                        first_valid_q;
+  book_req_t                                   intake_first_q;
+  logic                                        second_valid_q;
+  intake_second_t                              intake_second_q;
+  queued_t                                     intake_queued;
 
   // Queues
-  logic                                     protected_push;
-  logic                                     protected_valid;
-  logic                                     protected_take;
-  queued_t                                  protected_head;
-  logic           [  PROTECTED_COUNT_W-1:0] protected_count;
-  logic                                     best_effort_push;
-  logic                                     best_effort_valid;
-  logic                                     best_effort_take;
-  logic                                     best_effort_pop;
-  logic                                     best_effort_busy;
-  logic                                     best_effort_ready;
-  queued_t                                  best_effort_head;
-  logic           [BEST_EFFORT_COUNT_W-1:0] best_effort_count;
-  logic                                     protected_late;
-  logic                                     best_effort_late;
-  logic                                     pending_protected;
-  logic                                     pending_best_effort;
+  logic                                        protected_push;
+  logic                                        protected_valid;
+  logic                                        protected_take;
+  queued_t                                     protected_head;
+  logic              [  PROTECTED_COUNT_W-1:0] protected_count;
+  logic                                        best_effort_push;
+  logic                                        best_effort_valid;
+  logic                                        best_effort_take;
+  logic                                        best_effort_pop;
+  logic                                        best_effort_busy;
+  logic                                        best_effort_ready;
+  queued_t                                     best_effort_head;
+  logic              [BEST_EFFORT_COUNT_W-1:0] best_effort_count;
+  logic                                        protected_late;
+  logic                                        best_effort_late;
+  logic                                        pending_protected;
+  logic                                        pending_best_effort;
 
   // Request selection
-  logic                                     step_free;
-  logic                                     departure_space;
-  logic                                     can_start;
-  logic           [                    1:0] header_ready;
-  logic           [                    1:0] header_protected;
-  logic           [                    1:0] header_best_effort;
-  logic           [                    1:0] take_header;
-  logic                                     start;
-  queued_t                                  tail_head;
-  logic                                     tail_head_late;
-  step_request_t                            step_next;
+  logic                                        step_free;
+  logic                                        departure_space;
+  logic                                        can_start;
+  logic              [                    1:0] header_ready;
+  logic              [                    1:0] header_protected;
+  logic              [                    1:0] header_best_effort;
+  logic              [                    1:0] take_header;
+  logic                                        start;
+  queued_t                                     tail_head;
+  logic                                        tail_head_late;
+  step_request_t                               step_next;
 
   // Candidate stage
-  logic                                     candidate_valid_q;
-  step_request_t                            step_q;
-  payload_t                                 payload_q;
-  fine_t                                    next_free_q;
-  bt_t                                      next_free;
-  residue_t                                 residue;
-  bt_t                                      offset;
-  bt_t                                      horizon_adjusted;
-  logic                                     early_before;
-  logic                                     early_equal;
-  logic                                     horizon_before;
-  logic                                     horizon_equal;
-  logic                                     early_below_horizon;
-  logic                                     pick_early;
-  logic                                     pick_horizon;
-  logic                                     header_fits;
-  fine_t                                    finish_early;
-  fine_t                                    finish_horizon;
-  fine_split_t                              finish_next_free;
-  bt_t                                      start_next_free;
+  logic                                        candidate_valid_q;
+  step_request_t                               step_q;
+  payload_t                                    payload_q;
+  fine_t                                       next_free_q;
+  bt_t                                         next_free;
+  residue_t                                    residue;
+  bt_t                                         offset;
+  bt_t                                         horizon_adjusted;
+  logic                                        early_before;
+  logic                                        early_equal;
+  logic                                        horizon_before;
+  logic                                        horizon_equal;
+  logic                                        early_below_horizon;
+  logic                                        pick_early;
+  logic                                        pick_horizon;
+  logic                                        header_fits;
+  fine_t                                       finish_early;
+  fine_t                                       finish_horizon;
+  fine_split_t                                 finish_next_free;
+  bt_t                                         start_next_free;
 
   // Selection stage
-  logic                                     select_valid_q;
-  logic                                     select_header_q;
-  logic                                     select_protect_q;
-  logic                                     select_best_effort_q;
-  logic                                     select_late_stage_q;
-  logic                                     select_pick_early_q;
-  logic                                     select_pick_horizon_q;
-  logic                                     select_header_fits_q;
-  bt_t                                      select_horizon_q;
-  bt_t                                      select_start_next_free_q;
-  fine_t                                    select_finish_early_q;
-  fine_t                                    select_finish_horizon_q;
-  fine_split_t                              select_finish_next_free_q;
-  logic                                     setup_met;
-  logic                                     grant;
-  logic                                     book_tail;
-  logic                                     push;
-  bt_t                                      tail_start;
-  fine_t                                    tail_finish;
+  logic                                        select_valid_q;
+  logic                                        select_header_q;
+  logic                                        select_protect_q;
+  logic                                        select_best_effort_q;
+  logic                                        select_late_stage_q;
+  logic                                        select_pick_early_q;
+  logic                                        select_pick_horizon_q;
+  logic                                        select_header_fits_q;
+  bt_t                                         select_horizon_q;
+  bt_t                                         select_start_next_free_q;
+  fine_t                                       select_finish_early_q;
+  fine_t                                       select_finish_horizon_q;
+  fine_split_t                                 select_finish_next_free_q;
+  logic                                        setup_met;
+  logic                                        grant;
+  logic                                        book_tail;
+  logic                                        push;
+  bt_t                                         tail_start;
+  fine_t                                       tail_finish;
   // The header flag and egress of a header request are implied here.
   /* verilator lint_off UNUSEDSIGNAL */
-  book_req_t                                header_request;
+  book_req_t                                   header_request;
   /* verilator lint_on UNUSEDSIGNAL */
-  fine_t                                    header_finish;
-  departure_t                               departure;
-  logic                                     behind_now;
+  fine_t                                       header_finish;
+  departure_t                                  departure;
+  logic                                        behind_now;
 
   // Window test, deferral and no-gap drop
-  bt_t                                      tail_block_deadline;
-  window_pass_t                             tail_pass;
-  logic                                     tail_block;
-  bt_t                                      tail_block_stop;
-  logic                                     tail_over;
-  window_pass_t                             header_pass;
-  duration_t                                header_duration;
-  logic                                     tail_best_effort;
-  logic                                     tail_blocked;
-  logic                                     gap_drop;
-  logic                                     tail_hold;
-  logic                                     hold_valid_q;
-  logic                                     hold_release_q;
-  bt_t                                      hold_stop_q;
-  logic                                     deadline_valid_q;
-  bt_t                                      deadline_q;
-  logic                                     deadline_passed_q;
-  logic                                     gap_release_valid_q;
-  release_req_t                             gap_release_q;
-  logic                                     intake_drop;
+  bt_t                                         tail_block_deadline;
+  window_pass_t                                tail_pass;
+  logic                                        tail_block;
+  bt_t                                         tail_block_stop;
+  logic                                        tail_over;
+  window_pass_t                                header_pass;
+  duration_t                                   header_duration;
+  logic                                        tail_best_effort;
+  logic                                        tail_blocked;
+  logic                                        gap_drop;
+  logic                                        tail_hold;
+  logic                                        hold_valid_q;
+  logic                                        hold_release_q;
+  bt_t                                         hold_stop_q;
+  logic                                        deadline_valid_q;
+  bt_t                                         deadline_q;
+  logic                                        deadline_passed_q;
+  logic                                        gap_release_valid_q;
+  release_req_t                                gap_release_q;
+  logic                                        intake_drop;
 
   // Frames dropped at the intake, waiting for the release register
-  logic                                     dropped_valid;
-  logic                                     dropped_pop;
-  release_req_t                             dropped_head;
-  release_req_t                             dropped_entry;
-  logic                                     dropped_full;
+  logic                                        dropped_valid;
+  logic                                        dropped_pop;
+  release_req_t                                dropped_head;
+  release_req_t                                dropped_entry;
+  logic                                        dropped_full;
 
   // Departure queue
-  logic           [  DEPARTURE_COUNT_W-1:0] departure_count;
-  logic                                     departure_pop;
+  logic              [  DEPARTURE_COUNT_W-1:0] departure_count;
+  logic              [  DEPARTURE_COUNT_W-1:0] departure_count_q;
+  logic                                        departure_push_q;
+  logic                                        departure_pop_q;
+  logic                                        departure_pop;
+  queued_departure_t                           departure_entry;
+  queued_departure_t                           departure_head;
+  logic                                        departure_late;
 
   // Pick one tail request per cycle, round-robin over ingress ports
   always_comb begin
@@ -398,6 +413,7 @@ module hfg_calendar
   // Start a step when none is in its candidate cycle and the departure queue has room
   assign step_free = !candidate_valid_q;
   assign departure_space = (32'(departure_count) + 32'(select_valid_q)) < DEPARTURE_DEPTH;
+
   assign can_start = step_free && departure_space;
 
   // Header requests still able to get a grant from the next-free time known now
@@ -405,7 +421,7 @@ module hfg_calendar
     for (int unsigned stage = 0; stage < 2; stage++) begin
       header_ready[stage] = header_calendar_offer[stage].valid &&
           (header_calendar_offer[stage].egress == PORT) &&
-          !bt_before(header_calendar_offer[stage].departure, next_free) &&
+          !book_before(BOOK_W, header_calendar_offer[stage].departure, next_free) &&
           !(header_calendar_offer[stage].protect ? pending_protected : pending_best_effort) &&
           (header_calendar_offer[stage].protect || tracker_calendar_view.ready);
       header_protected[stage] = header_ready[stage] && header_calendar_offer[stage].protect;
@@ -512,11 +528,11 @@ module hfg_calendar
   assign offset = step_q.ptp ? booker_calendar_gap : '0;
   assign horizon_adjusted = step_q.ptp ? booker_calendar_horizon_ptp : booker_calendar_horizon;
 
-  assign early_before = bt_before(step_q.earliest_adjusted, next_free);
-  assign early_equal = step_q.earliest_adjusted == next_free;
-  assign horizon_before = bt_before(horizon_adjusted, next_free);
-  assign horizon_equal = horizon_adjusted == next_free;
-  assign early_below_horizon = bt_before(step_q.earliest, booker_calendar_horizon);
+  assign early_before = book_before(BOOK_W, step_q.earliest_adjusted, next_free);
+  assign early_equal = book_equal(BOOK_W, step_q.earliest_adjusted, next_free);
+  assign horizon_before = book_before(BOOK_W, horizon_adjusted, next_free);
+  assign horizon_equal = book_equal(BOOK_W, horizon_adjusted, next_free);
+  assign early_below_horizon = book_before(BOOK_W, step_q.earliest, booker_calendar_horizon);
 
   assign pick_early = !early_before && !early_equal && !early_below_horizon;
   assign pick_horizon = !horizon_before && !horizon_equal && early_below_horizon;
@@ -556,7 +572,9 @@ module hfg_calendar
   assign header_duration = select_late_stage_q ? header_calendar_duration[1] :
       header_calendar_duration[0];
 
-  hfg_window_check window_check (
+  hfg_window_check #(
+      .BOOK_NS_W(BOOK_NS_W)
+  ) window_check (
       .clk                           (clk),
       .calendar_check_take           (start),
       .tracker_check_passed_valid    (tracker_calendar_view.passed_valid),
@@ -585,7 +603,7 @@ module hfg_calendar
   );
 
   // Select the booking and grant headers that the launcher can still meet
-  assign setup_met = !bt_before(step_q.earliest, time_calendar_setup);
+  assign setup_met = !book_before(BOOK_W, step_q.earliest, time_calendar_setup);
   assign grant = select_valid_q && select_header_q && select_header_fits_q && setup_met &&
       (select_protect_q || header_pass.ok);
   assign book_tail = select_valid_q && !select_header_q && (!select_best_effort_q || tail_pass.ok);
@@ -623,7 +641,7 @@ module hfg_calendar
     end else if (tail_hold) begin
       hold_release_q <= 1'b0;
     end else if (!hold_release_q) begin
-      hold_release_q <= !bt_before(time_calendar_setup, hold_stop_q);
+      hold_release_q <= !book_before(BOOK_W, time_calendar_setup, hold_stop_q);
     end
   end
 
@@ -650,7 +668,7 @@ module hfg_calendar
     end else if (!deadline_valid_q) begin
       deadline_passed_q <= 1'b0;
     end else if (!deadline_passed_q) begin
-      deadline_passed_q <= !bt_before(time_calendar_now, deadline_q);
+      deadline_passed_q <= !book_before(BOOK_W, time_calendar_now, deadline_q);
     end
   end
 
@@ -726,12 +744,12 @@ module hfg_calendar
     end else if (!select_header_q && select_best_effort_q && !tail_pass.guard_open) begin
       departure.guard_limit = tail_pass.guard_limit;
     end else begin
-      departure.guard_limit = departure.start + GUARD_OPEN;
+      departure.guard_limit = departure.start + book_open(BOOK_W);
     end
   end
 
   // Update next-free, and pull it up to now when it falls behind so it never ages
-  assign behind_now = bt_before(next_free, time_calendar_now);
+  assign behind_now = book_before(BOOK_W, next_free, time_calendar_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -747,20 +765,79 @@ module hfg_calendar
 
   // Departure queue to the launcher, pushed only into space counted at the start of a step
   assign departure_pop = calendar_launch_valid && launch_calendar_ready;
+  assign departure_entry.departure = departure;
+  assign departure_entry.guard_open = (select_header_q && (select_protect_q ||
+      header_pass.guard_open)) || (!select_header_q && (!select_best_effort_q ||
+      tail_pass.guard_open));
 
+  // The queue's own count follows the booking decision too closely, so it is left unused.
+  /* verilator lint_off PINCONNECTEMPTY */
   hfg_ram_queue #(
-      .WIDTH($bits(departure_t)),
-      .DEPTH(DEPARTURE_DEPTH)
+      .WIDTH ($bits(queued_departure_t)),
+      .DEPTH (DEPARTURE_DEPTH),
+      .STAGED(1'b1)
   ) departure_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(push),
-      .push_data (departure),
+      .push_data (departure_entry),
       .head_valid(calendar_launch_valid),
-      .head      (calendar_launch_departure),
+      .head      (departure_head),
       .pop       (departure_pop),
-      .count     (departure_count)
+      .count     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Count departures from the push and pop of the previous cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      departure_push_q <= 1'b0;
+      departure_pop_q  <= 1'b0;
+    end else begin
+      departure_push_q <= push;
+      departure_pop_q  <= departure_pop;
+    end
+  end
+
+  assign departure_count = departure_count_q + DEPARTURE_COUNT_W'(departure_push_q) -
+      DEPARTURE_COUNT_W'(departure_pop_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      departure_count_q <= '0;
+    end else if (departure_push_q != departure_pop_q) begin
+      departure_count_q <= departure_count;
+    end
+  end
+
+  // Mark departures that waited long enough for their start and guard limit to have passed
+  hfg_queue_age #(
+      .DEPTH   (DEPARTURE_DEPTH),
+      .TIME_W  (BT_W),
+      .TICK_BIT(BOOK_W - DEPARTURE_TICK_OFFSET),
+      .AGE_W   (DEPARTURE_AGE_W),
+      .LATE    (DEPARTURE_LATE)
+  ) departure_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (time_calendar_now),
+      .push     (push),
+      .pop      (departure_pop),
+      .head_late(departure_late)
+  );
+
+  // Hand a late departure over already due, as the launcher's own compares hold for three
+  // quarters of the booking range only. Its start follows a PTP gap behind LT of the previous
+  // cycle while it waits, so it never ages again, and a guard limit that can fire follows that LT,
+  // so it has passed but stays a period after the start.
+  always_comb begin
+    calendar_launch_departure = departure_head.departure;
+    if (departure_late) begin
+      calendar_launch_departure.start = booker_calendar_past_ptp;
+      calendar_launch_departure.guard_limit = departure_head.guard_open ?
+          booker_calendar_past_ptp ^ (bt_t'(1) << (BOOK_W - 1)) : booker_calendar_past;
+    end
+  end
 
   assign calendar_tracker_next_free = next_free;
 

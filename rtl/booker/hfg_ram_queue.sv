@@ -2,6 +2,7 @@
 module hfg_ram_queue #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 32,
+    parameter  bit          STAGED  = 1'b0,
     localparam int unsigned COUNT_W = $clog2(DEPTH) + 1
 ) (
     input  logic               clk,
@@ -48,9 +49,12 @@ module hfg_ram_queue #(
   logic                         pending_to_front;
   logic                         push_to_front;
   logic                         push_behind;
+  logic                         pair;
+  logic                         write_q;
   logic                         write;
   logic                         read;
   pair_t                        write_data;
+  pair_t                        write_data_q;
   pair_t                        read_data;
   logic         [  COUNT_W-1:0] count_q;
 
@@ -60,17 +64,36 @@ module hfg_ram_queue #(
 
   // Move requests straight to the front while nothing older is stored or on its way
   assign remaining = front_count_q - front_count_t'(pop);
-  assign direct = !reading_q && (stored_q == '0);
+  assign direct = !reading_q && !(STAGED && write_q) && (stored_q == '0);
   assign pending_to_front = direct && pending_valid_q && (remaining < 2'd2);
   assign push_to_front = direct && push_valid && (!pending_valid_q || pending_to_front) &&
       ((remaining + front_count_t'(pending_to_front)) < 2'd2);
   assign push_behind = push_valid && !push_to_front;
 
   // Write a pair on every second push, so a refill read never waits more than a cycle
-  assign write = push_behind && pending_valid_q && !pending_to_front;
+  // A staged queue writes the pair a cycle after its second push, to keep a late push off the
+  // RAM and fill count paths.
+  assign pair = push_behind && pending_valid_q && !pending_to_front;
+  assign write = STAGED ? write_q : pair;
+  assign write_data = STAGED ? write_data_q : '{newer: push_data, older: pending_q};
   assign read = !write && !reading_q && (stored_q != '0) && (remaining == '0);
-  assign write_data.newer = push_data;
-  assign write_data.older = pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= STAGED && pair;
+    end
+  end
+
+  // Capture while an entry waits for its partner, which every pair needs, to keep the push off
+  // the enables
+  always_ff @(posedge clk) begin
+    if (STAGED && pending_valid_q) begin
+      write_data_q.newer <= push_data;
+      write_data_q.older <= pending_q;
+    end
+  end
 
   hfg_ram_sp #(
       .WIDTH($bits(pair_t)),
@@ -129,7 +152,7 @@ module hfg_ram_queue #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_valid_q <= 1'b0;
-    end else if (write) begin
+    end else if (pair) begin
       pending_valid_q <= 1'b0;
     end else if (push_behind) begin
       pending_valid_q <= 1'b1;
@@ -139,7 +162,7 @@ module hfg_ram_queue #(
   end
 
   always_ff @(posedge clk) begin
-    if (push_behind && !write) begin
+    if (push_behind && !pair) begin
       pending_q <= push_data;
     end
   end

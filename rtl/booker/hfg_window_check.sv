@@ -2,7 +2,9 @@
 module hfg_window_check
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input  logic         clk,
     input  logic         calendar_check_take,
     input  logic         tracker_check_passed_valid,
@@ -29,6 +31,8 @@ module hfg_window_check
     output logic         check_calendar_tail_over,
     output window_pass_t check_calendar_header
 );
+
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
 
   // Compares of one candidate start against the windows
   typedef struct packed {
@@ -150,25 +154,26 @@ module hfg_window_check
   assign next_free_time = fine_to_bt(calendar_check_next_free);
 
   always_comb begin
-    early.known = !passed_valid_q || !bt_before(calendar_check_earliest, passed_stop_q);
-    early.past_current = !bt_before(calendar_check_earliest, current_q.stop);
-    early.past_next = !bt_before(calendar_check_earliest, next_q.stop);
-    early.fit_current = !fine_before(latest_current_q, bt_to_fine(calendar_check_earliest));
-    early.fit_next = !fine_before(latest_next_q, bt_to_fine(calendar_check_earliest));
+    early.known = !passed_valid_q || !book_before(BOOK_W, calendar_check_earliest, passed_stop_q);
+    early.past_current = !book_before(BOOK_W, calendar_check_earliest, current_q.stop);
+    early.past_next = !book_before(BOOK_W, calendar_check_earliest, next_q.stop);
+    early.fit_current = !fine_before(BOOK_W, latest_current_q, bt_to_fine(calendar_check_earliest));
+    early.fit_next = !fine_before(BOOK_W, latest_next_q, bt_to_fine(calendar_check_earliest));
 
-    horizon.known = !passed_valid_q || !bt_before(calendar_check_horizon, passed_stop_q);
-    horizon.past_current = !bt_before(calendar_check_horizon, current_q.stop);
-    horizon.past_next = !bt_before(calendar_check_horizon, next_q.stop);
-    horizon.fit_current = !fine_before(latest_current_q, bt_to_fine(calendar_check_horizon));
-    horizon.fit_next = !fine_before(latest_next_q, bt_to_fine(calendar_check_horizon));
+    horizon.known = !passed_valid_q || !book_before(BOOK_W, calendar_check_horizon, passed_stop_q);
+    horizon.past_current = !book_before(BOOK_W, calendar_check_horizon, current_q.stop);
+    horizon.past_next = !book_before(BOOK_W, calendar_check_horizon, next_q.stop);
+    horizon.fit_current =
+        !fine_before(BOOK_W, latest_current_q, bt_to_fine(calendar_check_horizon));
+    horizon.fit_next = !fine_before(BOOK_W, latest_next_q, bt_to_fine(calendar_check_horizon));
 
-    next_free.known = !passed_valid_q || !bt_before(next_free_time, passed_shifted_q);
-    next_free.past_current = !bt_before(next_free_time, stop_shifted_current_q);
-    next_free.past_next = !bt_before(next_free_time, stop_shifted_next_q);
+    next_free.known = !passed_valid_q || !book_before(BOOK_W, next_free_time, passed_shifted_q);
+    next_free.past_current = !book_before(BOOK_W, next_free_time, stop_shifted_current_q);
+    next_free.past_next = !book_before(BOOK_W, next_free_time, stop_shifted_next_q);
     next_free.fit_current =
-        !fine_before(fine_split_join(latest_shifted_current_q), calendar_check_next_free);
+        !fine_before(BOOK_W, fine_split_join(latest_shifted_current_q), calendar_check_next_free);
     next_free.fit_next =
-        !fine_before(fine_split_join(latest_shifted_next_q), calendar_check_next_free);
+        !fine_before(BOOK_W, fine_split_join(latest_shifted_next_q), calendar_check_next_free);
   end
 
   always_ff @(posedge clk) begin
@@ -179,8 +184,8 @@ module hfg_window_check
       early_judgement_q <= judge(early, current_q.valid, next_q.valid);
       horizon_judgement_q <= judge(horizon, current_q.valid, next_q.valid);
       next_free_judgement_q <= judge(next_free, current_q.valid, next_q.valid);
-      over_current_q <= !bt_before(current_q.stop, calendar_check_deadline);
-      over_next_q <= !bt_before(next_q.stop, calendar_check_deadline);
+      over_current_q <= !book_before(BOOK_W, current_q.stop, calendar_check_deadline);
+      over_next_q <= !book_before(BOOK_W, next_q.stop, calendar_check_deadline);
     end
   end
 
@@ -210,9 +215,11 @@ module hfg_window_check
 
   // A cut-through start is its departure, and its end is known only now
   assign header_fit_current = !fine_before(
-      bt_to_fine(current_q.limit), calendar_check_header_finish
+      BOOK_W, bt_to_fine(current_q.limit), calendar_check_header_finish
   );
-  assign header_fit_next = !fine_before(bt_to_fine(next_q.limit), calendar_check_header_finish);
+  assign header_fit_next = !fine_before(
+      BOOK_W, bt_to_fine(next_q.limit), calendar_check_header_finish
+  );
   assign header_limit_current = fine_to_bt(
       bt_to_fine(current_q.guard) - fine_t'(calendar_check_header_duration)
   );

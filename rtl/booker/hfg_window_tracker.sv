@@ -2,7 +2,9 @@
 module hfg_window_tracker
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input  logic            clk,
     input  logic            rst_n,
     input  logic            booker_tracker_read_slot,
@@ -23,6 +25,8 @@ module hfg_window_tracker
     output logic            tracker_calendar_commit,
     output logic            tracker_stats_refused
 );
+
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
 
   // Window in LT together with its start
   typedef struct packed {
@@ -196,7 +200,7 @@ module hfg_window_tracker
   // Refuse a malformed table, or one whose first window would fall on bookings already made
   // The check runs at least three cycles after the tracker stopped offering windows, so every
   // best-effort step started on the old windows has updated next-free by then.
-  assign commit_lead_short = bt_before(commit_first_limit_q, calendar_tracker_next_free);
+  assign commit_lead_short = book_before(BOOK_W, commit_first_limit_q, calendar_tracker_next_free);
   assign commit_refuse = (commit_state_q == COMMIT_CHECK) && (commit_count_q != '0) &&
       (table_bad_q || commit_lead_short);
   assign commit_accept = (commit_state_q == COMMIT_CHECK) && !commit_refuse;
@@ -205,7 +209,7 @@ module hfg_window_tracker
   always_comb begin
     for (int unsigned index = 0; index < WINDOW_SLOTS; index++) begin
       stale[index] = (filled_t'(index) < filled_q) &&
-          !bt_before(slot_q[index].start, commit_base_q);
+          !book_before(BOOK_W, slot_q[index].start, commit_base_q);
     end
     if (stale[0]) begin
       kept = 2'd0;
@@ -242,7 +246,9 @@ module hfg_window_tracker
   assign fetched.limit = fetch_limit_base_q + ns_to_bt(table_tracker_entry.start);
 
   // An old window at or after the base time hands over to the committed table
-  assign fetch_stale = armed_q && !bt_before(ns_to_bt(table_tracker_entry.start), switch_offset_q);
+  assign fetch_stale = armed_q && !book_before(
+      BOOK_W, ns_to_bt(table_tracker_entry.start), switch_offset_q
+  );
   assign fetch_switch = fetch_reading_q && fetch_stale;
   assign fetch_keep = fetch_reading_q && !fetch_stale;
   assign fetch_last = (32'(fetch_index_q) + 1) >= 32'(oper_count_q);
@@ -310,8 +316,8 @@ module hfg_window_tracker
   end
 
   // Pass the current window once the horizon reaches its end and the next two are known
-  assign advance = (commit_state_q == COMMIT_IDLE) && (filled_q != '0) && !bt_before(
-      horizon_q, slot_q[0].stop
+  assign advance = (commit_state_q == COMMIT_IDLE) && (filled_q != '0) && !book_before(
+      BOOK_W, horizon_q, slot_q[0].stop
   ) && ((filled_q == filled_t'(WINDOW_SLOTS)) || (oper_count_q == '0));
 
   always_comb begin
@@ -358,7 +364,7 @@ module hfg_window_tracker
     end else if (advance) begin
       passed_valid_q <= 1'b1;
       passed_stop_q  <= slot_q[0].stop;
-    end else if (!bt_before(calendar_tracker_next_free, passed_stop_q)) begin
+    end else if (!book_before(BOOK_W, calendar_tracker_next_free, passed_stop_q)) begin
       passed_valid_q <= 1'b0;
     end
   end
@@ -367,7 +373,7 @@ module hfg_window_tracker
     if (!rst_n) begin
       horizon_q <= '0;
     end else begin
-      horizon_q <= bt_max(booker_tracker_horizon, calendar_tracker_next_free);
+      horizon_q <= book_max(BOOK_W, booker_tracker_horizon, calendar_tracker_next_free);
     end
   end
 

@@ -2,7 +2,9 @@
 module hfg_launch_port
   import hfg_pkg::*;
   import hfg_launch_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            booker_launch_valid,
@@ -39,6 +41,8 @@ module hfg_launch_port
     output port_t                           launch_stats_ingress
 );
 
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
+
   typedef enum logic [1:0] {
     FRAME_WAIT,
     FRAME_SEND,
@@ -63,10 +67,13 @@ module hfg_launch_port
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              head_attached;
   logic                              retire;
+  // A narrower test booking width leaves the upper bits of these unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   bt_t                               stay_start;
   bt_t                               stay_guard;
   bt_t                               move_start;
   bt_t                               move_guard;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              move_start_late;
   logic                              move_guard_late;
   logic                              attach;
@@ -167,7 +174,9 @@ module hfg_launch_port
   port_t                             event_ingress_q;
 
   // Queue departures
-  hfg_launch_queue queue (
+  hfg_launch_queue #(
+      .BOOK_NS_W(BOOK_NS_W)
+  ) queue (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .booker_queue_valid        (booker_launch_valid),
@@ -203,34 +212,36 @@ module hfg_launch_port
 
   // Compare the booked start and the guard limit
   hfg_launch_compare #(
-      .STRICT(1'b0)
+      .STRICT(1'b0),
+      .WIDTH (BOOK_W)
   ) start_compare (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .time_compare_now_next (time_launch_bt_next),
+      .time_compare_now_next (time_launch_bt_next[BOOK_W-1:0]),
       .port_compare_valid    (head_valid),
-      .port_compare_stay     (stay_start),
-      .port_compare_move     (move_start),
+      .port_compare_stay     (stay_start[BOOK_W-1:0]),
+      .port_compare_move     (move_start[BOOK_W-1:0]),
       .port_compare_move_late(move_start_late),
       .port_compare_retire   (retire),
-      .port_compare_target   (head.start),
+      .port_compare_target   (head.start[BOOK_W-1:0]),
       .compare_port_reached  (start_reached),
       .compare_port_past     (start_past)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
   hfg_launch_compare #(
-      .STRICT(1'b1)
+      .STRICT(1'b1),
+      .WIDTH (BOOK_W)
   ) guard_compare (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .time_compare_now_next (time_launch_bt_next),
+      .time_compare_now_next (time_launch_bt_next[BOOK_W-1:0]),
       .port_compare_valid    (head_valid),
-      .port_compare_stay     (stay_guard),
-      .port_compare_move     (move_guard),
+      .port_compare_stay     (stay_guard[BOOK_W-1:0]),
+      .port_compare_move     (move_guard[BOOK_W-1:0]),
       .port_compare_move_late(move_guard_late),
       .port_compare_retire   (retire),
-      .port_compare_target   (head.guard_limit),
+      .port_compare_target   (head.guard_limit[BOOK_W-1:0]),
       .compare_port_reached  (guard_passed),
       .compare_port_past     ()
   );

@@ -2,7 +2,9 @@
 module hfg_launch_queue
   import hfg_pkg::*;
   import hfg_launch_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input  logic                        clk,
     input  logic                        rst_n,
     // departures from the calendar
@@ -41,6 +43,7 @@ module hfg_launch_queue
 );
 
   localparam int unsigned PORT_CODES = 1 << PORT_W;
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
 
   slot_t        [QUEUE_DEPTH-1:0] slot_q;
   slot_t                          head_slot_q;
@@ -73,6 +76,16 @@ module hfg_launch_queue
   logic                           scan_start_late;
   logic                           scan_guard_late;
 
+  // Strictly past over the booking width in use, as bt_past is over the whole booking time
+  function automatic logic book_past(bt_t target, bt_t now);
+    // Only the two top bits of the shifted difference decide.
+    /* verilator lint_off UNUSEDSIGNAL */
+    bt_t difference;
+    /* verilator lint_on UNUSEDSIGNAL */
+    difference = (target - now) << (BT_W - BOOK_W);
+    return difference[BT_W-1:BT_W-2] != '0;
+  endfunction
+
   // Accept while a slot is free
   assign queue_booker_ready = count_q != queue_count_t'(QUEUE_DEPTH);
   assign intake = booker_queue_valid && queue_booker_ready;
@@ -104,7 +117,7 @@ module hfg_launch_queue
     intake_slot.start = booker_queue_departure.start;
     intake_slot.guard_limit = booker_queue_departure.guard_limit;
     intake_slot.guard_open =
-        bt_past(booker_queue_departure.guard_limit, booker_queue_departure.start);
+        book_past(booker_queue_departure.guard_limit, booker_queue_departure.start);
     intake_slot.offset = stamp_t'(prefix_sum(word_t'(offset_sum), word_t'(offset_carry), 1'b1));
     intake_slot.correction = booker_queue_departure.correction;
   end
@@ -169,8 +182,8 @@ module hfg_launch_queue
   // Mark slots whose start or guard limit has passed, one slot per cycle
   // A slot behind the head is not compared every cycle, and after a long MAC stall its
   // wrapped compare would turn back to ahead, so each slot keeps a sticky flag from the scan.
-  assign scan_start_late = bt_past(slot_q[scan_q].start, time_queue_bt_next);
-  assign scan_guard_late = bt_past(slot_q[scan_q].guard_limit, time_queue_bt_next);
+  assign scan_start_late = book_past(slot_q[scan_q].start, time_queue_bt_next);
+  assign scan_guard_late = book_past(slot_q[scan_q].guard_limit, time_queue_bt_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

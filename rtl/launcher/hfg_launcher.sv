@@ -1,7 +1,9 @@
 // Egress launcher
 module hfg_launcher
   import hfg_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic            [NUM_PORTS-1:0]             booker_launch_valid,
@@ -52,7 +54,9 @@ module hfg_launcher
 
   // One launcher per egress port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    hfg_launch_port launch_port (
+    hfg_launch_port #(
+        .BOOK_NS_W(BOOK_NS_W)
+    ) launch_port (
         .clk                        (clk),
         .rst_n                      (rst_n),
         .booker_launch_valid        (booker_launch_valid[port]),

@@ -284,6 +284,7 @@ module hfg_booker_tb;
   int unsigned    accepted_count        [NUM_PORTS];
   int unsigned    accepted_protected    [NUM_PORTS];
   int unsigned    full_drop_events;
+  int unsigned    marked_departures;
   int unsigned    presented_id          [NUM_PORTS];
   longint         presented_cycle       [NUM_PORTS];
   longint         intake_wait_max;
@@ -334,6 +335,30 @@ module hfg_booker_tb;
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
   endtask
+
+  // A departure marked after a long wait starts a PTP gap behind LT, and a guard limit that can
+  // fire sits at LT, both within a few cycles
+  function automatic bit departure_marked(departure_t departure);
+    bt_t start_behind;
+    bt_t start_slack;
+    bt_t start_high;
+    bt_t guard_behind;
+    start_behind = to_bt(lt) - departure.start;
+    start_slack  = start_behind + to_bt(2 * increment);
+    start_high   = to_bt(gap + 4 * increment);
+    guard_behind = to_bt(lt) - departure.guard_limit;
+    if (start_slack < to_bt(gap) || start_behind > start_high) begin
+      return 1'b0;
+    end
+    return guard_open(departure) || guard_behind <= to_bt(4 * increment);
+  endfunction
+
+  // A guard limit a quarter of the range or more after the start never fires
+  function automatic bit guard_open(departure_t departure);
+    bt_t span;
+    span = departure.guard_limit - departure.start;
+    return span[BT_W-1:BT_W-2] != '0;
+  endfunction
 
   // Requests
   function automatic request_t make_request(bit header, bit protect, bit ptp, int unsigned ingress,
@@ -714,6 +739,18 @@ module hfg_booker_tb;
         departure.status.ptp_event != request.ptp || departure.sfd != ts_t'(request.id * 977) ||
         departure.correction != corr_t'(request.id * 31337)) begin
       fail($sformatf("port %0d: request %0d fields changed on the way", port, request.id));
+    end
+
+    // A departure that waited in the departure queue for more than half the booking range is
+    // handed over already due, and its booked start is no longer known
+    if (lt - history[request.accepted] > ns(4 << 25) && departure_marked(departure)) begin
+      if (request.protect && !guard_open(departure)) begin
+        fail($sformatf("port %0d: aged request %0d got a guard limit", port, request.id));
+      end
+      marked_departures++;
+      bookings++;
+      departure_cycle[request.id] = cycle;
+      return;
     end
 
     // Some decision cycle between acceptance and departure must give this start
@@ -1474,6 +1511,39 @@ module hfg_booker_tb;
     drain("aging");
   endtask
 
+  // Departures held in the departure queue while LT passes three quarters of the booking range,
+  // where the launcher alone would take their starts as 33 ms ahead
+  task automatic test_departure_aging();
+    int unsigned port;
+    int unsigned marked_before;
+    fine_t booked_at;
+    port = 2 % NUM_PORTS;
+    $display("cycle %0d: departures held on port %0d while LT passes 3/4 of the booking range",
+             cycle, port);
+    wait_free(port);
+    launch_stall[port] = 1'b1;
+    marked_before = marked_departures;
+    for (int unsigned index = 0; index < 6; index++) begin
+      send_tail(make_request(
+                1'b0, index[0], index == 4, index + 1, port, 100 + index * 50, now() + ns(200)));
+      wait_cycles(4);
+    end
+    wait_cycles(100);
+    booked_at = now();
+
+    // Cross bit 25 of the nanoseconds with every jump
+    jump = ns((1 << 25) + (1 << 16));
+    jump_cycles = 7;
+    wait_cycles(20);
+    $display("cycle %0d: LT moved on by %0d us, releasing the launcher", cycle,
+             longint'((now() - booked_at) >> 40) / 1000);
+    launch_stall[port] = 1'b0;
+    drain("departure aging");
+    if (marked_departures - marked_before != 6) begin
+      fail($sformatf("%0d of 6 aged departures came due", marked_departures - marked_before));
+    end
+  endtask
+
   // Age marks of a 16-bit time: late only once the earliest time has passed, and still late
   // after half the range, where a plain wrap-aware compare calls the time future again
   task automatic test_age_compare();
@@ -1955,6 +2025,7 @@ module hfg_booker_tb;
     small_push = 1'b0;
     small_pop = 1'b0;
     full_drop_events = 0;
+    marked_departures = 0;
     intake_wait_max = 0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       presented_id[port] = '1;
@@ -1978,6 +2049,7 @@ module hfg_booker_tb;
     test_idle_wrap();
     test_queue_full();
     test_aging();
+    test_departure_aging();
     test_age_compare();
     test_pending();
     test_random();
