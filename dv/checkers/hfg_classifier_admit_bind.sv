@@ -1,6 +1,7 @@
 // RX admission checker binding
 bind hfg_rx_admit hfg_classifier_admit_checker #(
-    .FRAME_LIMIT(FRAME_LIMIT)
+    .FRAME_LIMIT(FRAME_LIMIT),
+    .HOLD_CYCLES(HOLD_CYCLES)
 ) u_hfg_classifier_admit_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),

@@ -6,6 +6,11 @@ package hfg_classifier_pkg;
   // Frames of one ingress port admitted between first beat and tail outcome
   localparam int unsigned ADMIT_FRAMES = 8;
 
+  // A frame with a complete key stops counting this many cycles after its last beat. The value
+  // covers a frame behind seven others in the lookup slots of its port, then the decision and
+  // the tail, so that the credit never has to wait for the frame context.
+  localparam int unsigned ADMIT_HOLD_CYCLES = 8 * NUM_PORTS + 8;
+
   // Header records held per port
   localparam int unsigned HEADER_DEPTH = 4;
   localparam int unsigned HEADER_W = $clog2(HEADER_DEPTH);

@@ -2,8 +2,10 @@
 module hfg_rx_admit
   import hfg_pkg::*;
   import hfg_classifier_pkg::ADMIT_FRAMES;
+  import hfg_classifier_pkg::ADMIT_HOLD_CYCLES;
 #(
-    parameter int unsigned FRAME_LIMIT = ADMIT_FRAMES
+    parameter int unsigned FRAME_LIMIT = ADMIT_FRAMES,
+    parameter int unsigned HOLD_CYCLES = ADMIT_HOLD_CYCLES
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -17,17 +19,32 @@ module hfg_rx_admit
 
   localparam int unsigned COUNT_W = $clog2(FRAME_LIMIT + 1);
 
+  // The tail is known one cycle after the last beat and a credit acts one cycle after its pulse
+  localparam int unsigned HOLD_STAGES = HOLD_CYCLES - 2;
+
   typedef logic [COUNT_W-1:0] count_t;
 
+  if (HOLD_CYCLES < 4) begin : g_short_hold
+    $error("hold of %0d cycles is shorter than the tail decision", HOLD_CYCLES);
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic   in_frame_q;
-    logic   admitted_q;
-    logic   room_q;
-    count_t flight_q;
-    count_t flight_d;
-    logic   first;
-    logic   take;
-    logic   drop_q;
+    logic                     in_frame_q;
+    logic                     admitted_q;
+    logic                     room_q;
+    count_t                   flight_q;
+    count_t                   flight_d;
+    logic                     first;
+    logic                     take;
+    logic                     drop_q;
+    logic                     ended_q;
+    logic                     tail_start;
+    logic   [HOLD_STAGES-1:0] hold_q;
+    logic                     due;
+    logic                     freed;
+    count_t                   due_waiting_q;
+    count_t                   freed_waiting_q;
+    logic                     credit;
 
     // Decide at the first beat from registered state only, so RX sees no extra logic depth
     assign first = rx_admit_valid[port] && !in_frame_q;
@@ -47,17 +64,52 @@ module hfg_rx_admit
       end
     end
 
-    // Count frames from their first beat until their context or runt is freed
+    // Mark the end of every admitted frame
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ended_q <= 1'b0;
+      end else begin
+        ended_q <= admit_core_valid[port] && rx_admit_last[port];
+      end
+    end
+
+    // Delay each frame with a key by the fixed hold
+    assign tail_start = ended_q && !class_admit_runt[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q <= '0;
+      end else begin
+        hold_q <= {hold_q[HOLD_STAGES-2:0], tail_start};
+      end
+    end
+
+    // Return a credit once its frame is due and a context is freed, both in frame order. A
+    // context freed after the due cycle delays the credit, and the admission checker flags it.
+    assign due = hold_q[HOLD_STAGES-1];
+    assign freed = mode_admit_context_free[port];
+    assign credit = (due || due_waiting_q != '0) && (freed || freed_waiting_q != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        due_waiting_q   <= '0;
+        freed_waiting_q <= '0;
+      end else if (due || freed || credit) begin
+        due_waiting_q   <= due_waiting_q + count_t'(due) - count_t'(credit);
+        freed_waiting_q <= freed_waiting_q + count_t'(freed) - count_t'(credit);
+      end
+    end
+
+    // Count frames from their first beat until their credit or runt returns
     always_comb begin
-      flight_d = flight_q + count_t'(take) - count_t'(class_admit_runt[port]) -
-          count_t'(mode_admit_context_free[port]);
+      flight_d = flight_q + count_t'(take) - count_t'(class_admit_runt[port]) - count_t'(credit);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         flight_q <= '0;
         room_q   <= 1'b1;
-      end else if (take || class_admit_runt[port] || mode_admit_context_free[port]) begin
+      end else if (take || class_admit_runt[port] || credit) begin
         flight_q <= flight_d;
         room_q   <= flight_d < count_t'(FRAME_LIMIT);
       end

@@ -3,6 +3,7 @@ module hfg_rx_admit_tb;
   import hfg_pkg::*;
 
   localparam int unsigned FRAME_LIMIT = 8;
+  localparam int unsigned HOLD_CYCLES = 8 * NUM_PORTS + 8;
   localparam int unsigned CYCLES = 40000;
   localparam int unsigned RESET_CYCLE = 20000;
 
@@ -33,22 +34,25 @@ module hfg_rx_admit_tb;
     forever #1ns clk = ~clk;
   end
 
-  // Model of one port: the RX frame in progress and the frames still in flight
-  int  errors;
-  int  cycle;
-  int  flight        [NUM_PORTS];
-  int  beats_left    [NUM_PORTS];
-  int  idle_left     [NUM_PORTS];
-  bit  in_frame      [NUM_PORTS];
-  bit  admitted      [NUM_PORTS];
-  bit  runt          [NUM_PORTS];
-  bit  runt_next     [NUM_PORTS];
-  bit  refused_last  [NUM_PORTS];
-  int  free_at       [NUM_PORTS][$];
-  int  admits;
-  int  refusals;
-  int  runts;
-  int  heavy;
+  // Model of one port: the RX frame in progress and the cycles in which admitted frames leave
+  int errors;
+  int cycle;
+  int leave_at    [NUM_PORTS] [$];
+  int last_credit [NUM_PORTS];
+  int open_frame  [NUM_PORTS];
+  int beats_left  [NUM_PORTS];
+  int idle_left   [NUM_PORTS];
+  bit in_frame    [NUM_PORTS];
+  bit admitted    [NUM_PORTS];
+  bit runt        [NUM_PORTS];
+  bit runt_next   [NUM_PORTS];
+  bit refused_last[NUM_PORTS];
+  int free_at     [NUM_PORTS] [$];
+  int admits;
+  int refusals;
+  int runts;
+  int late;
+  int heavy;
 
   function automatic void fail(string message);
     errors++;
@@ -59,7 +63,9 @@ module hfg_rx_admit_tb;
   // Forget every frame, as a reset does
   function automatic void clear_model();
     for (int port = 0; port < NUM_PORTS; port++) begin
-      flight[port] = 0;
+      leave_at[port].delete();
+      last_credit[port] = -1;
+      open_frame[port] = 0;
       beats_left[port] = 0;
       idle_left[port] = 0;
       in_frame[port] = 0;
@@ -73,15 +79,17 @@ module hfg_rx_admit_tb;
   task automatic step();
     int last_free;
     int free_cycle;
+    int credit_cycle;
     for (int port = 0; port < NUM_PORTS; port++) begin
       bit valid;
       bit last;
       bit first;
       bit free;
+      int flight;
 
       // Pick the beat of this cycle
       valid = 1'b0;
-      last = 1'b0;
+      last  = 1'b0;
       if (!in_frame[port] && idle_left[port] > 0) begin
         idle_left[port]--;
       end else if (!in_frame[port]) begin
@@ -99,7 +107,7 @@ module hfg_rx_admit_tb;
       first = valid && !in_frame[port];
 
       // Return credits the way the classifier and the mode selector do
-      free = free_at[port].size() > 0 && free_at[port][0] <= cycle;
+      free  = free_at[port].size() > 0 && free_at[port][0] <= cycle;
       if (free) void'(free_at[port].pop_front());
       rx_admit_valid[port] = valid;
       rx_admit_last[port] = last;
@@ -108,9 +116,14 @@ module hfg_rx_admit_tb;
       #100ps;
 
       // Check against the model
-      if (first && admit_core_valid[port] != (flight[port] < int'(FRAME_LIMIT))) begin
-        fail($sformatf("port %0d admitted %0b with %0d frames in flight", port,
-                       admit_core_valid[port], flight[port]));
+      flight = open_frame[port];
+      foreach (leave_at[port][index]) begin
+        if (leave_at[port][index] > cycle) flight++;
+      end
+      if (first && admit_core_valid[port] != (flight < int'(FRAME_LIMIT))) begin
+        fail($sformatf(
+             "port %0d admitted %0b with %0d frames in flight", port, admit_core_valid[port], flight
+             ));
       end
       if (valid && !first && admit_core_valid[port] != admitted[port]) begin
         fail($sformatf("port %0d admission changed inside a frame", port));
@@ -119,18 +132,24 @@ module hfg_rx_admit_tb;
         fail($sformatf("port %0d admitted a cycle without a beat", port));
       end
       if (admit_class_drop[port] != refused_last[port]) begin
-        fail($sformatf("port %0d drop pulse %0b, expected %0b", port, admit_class_drop[port],
-                       refused_last[port]));
+        fail($sformatf(
+             "port %0d drop pulse %0b, expected %0b",
+             port,
+             admit_class_drop[port],
+             refused_last[port]
+             ));
       end
 
       // Advance the model
-      flight[port] -= int'(runt_next[port]) + int'(free);
+      while (leave_at[port].size() > 0 && leave_at[port][0] <= cycle) begin
+        void'(leave_at[port].pop_front());
+      end
       runt_next[port] = 0;
       refused_last[port] = first && !admit_core_valid[port];
       if (first) begin
         admitted[port] = admit_core_valid[port];
         if (admitted[port]) begin
-          flight[port]++;
+          open_frame[port] = 1;
           admits++;
         end else begin
           refusals++;
@@ -138,14 +157,27 @@ module hfg_rx_admit_tb;
       end
       if (valid) in_frame[port] = !last;
       if (valid && last && admitted[port]) begin
+        open_frame[port] = 0;
         if (runt[port]) begin
           runt_next[port] = 1'b1;
+          leave_at[port].push_back(cycle + 2);
           runts++;
         end else begin
-          // Contexts free in frame order, at most one per cycle
-          last_free = free_at[port].size() > 0 ? free_at[port][$] : cycle;
-          free_cycle = cycle + $urandom_range(4, heavy ? 80 : 30);
-          free_at[port].push_back(free_cycle > last_free ? free_cycle : last_free + 1);
+          // Contexts free in frame order, at most one per cycle, a few after the hold
+          last_free  = free_at[port].size() > 0 ? free_at[port][$] : cycle;
+          free_cycle = cycle + $urandom_range(4, heavy ? HOLD_CYCLES + 8 : 30);
+          free_cycle = free_cycle > last_free ? free_cycle : last_free + 1;
+          free_at[port].push_back(free_cycle);
+
+          // Leave the cycle after the credit, which waits for the hold and for the context
+          credit_cycle = cycle + HOLD_CYCLES - 1;
+          if (free_cycle > credit_cycle) begin
+            credit_cycle = free_cycle;
+            late++;
+          end
+          if (last_credit[port] + 1 > credit_cycle) credit_cycle = last_credit[port] + 1;
+          last_credit[port] = credit_cycle;
+          leave_at[port].push_back(credit_cycle + 1);
         end
       end
     end
@@ -156,6 +188,7 @@ module hfg_rx_admit_tb;
     admits = 0;
     refusals = 0;
     runts = 0;
+    late = 0;
     heavy = 0;
     cycle = 0;
     rx_admit_valid = '0;
@@ -187,13 +220,19 @@ module hfg_rx_admit_tb;
       end
       step();
       if (cycle % 10000 == 9999) begin
-        $display("[%0d] %0d admitted, %0d refused, %0d runts", cycle, admits, refusals, runts);
+        $display("[%0d] %0d admitted, %0d refused, %0d runts, %0d late contexts", cycle, admits,
+                 refusals, runts, late);
       end
     end
 
-    if (refusals == 0 || admits == 0 || runts == 0) begin
-      fail($sformatf("no coverage: %0d admitted, %0d refused, %0d runts", admits, refusals,
-                     runts));
+    if (refusals == 0 || admits == 0 || runts == 0 || late == 0) begin
+      fail($sformatf(
+           "no coverage: %0d admitted, %0d refused, %0d runts, %0d late contexts",
+           admits,
+           refusals,
+           runts,
+           late
+           ));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -204,3 +243,19 @@ module hfg_rx_admit_tb;
   end
 
 endmodule
+
+// Bind the checker without the context deadline, because this test frees some contexts late
+bind hfg_rx_admit hfg_classifier_admit_checker #(
+    .FRAME_LIMIT     (FRAME_LIMIT),
+    .HOLD_CYCLES     (HOLD_CYCLES),
+    .CONTEXT_DEADLINE(1'b0)
+) u_hfg_classifier_admit_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .rx_admit_valid         (rx_admit_valid),
+    .rx_admit_last          (rx_admit_last),
+    .class_admit_runt       (class_admit_runt),
+    .mode_admit_context_free(mode_admit_context_free),
+    .admit_core_valid       (admit_core_valid),
+    .admit_class_drop       (admit_class_drop)
+);
