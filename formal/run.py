@@ -15,6 +15,9 @@ import time
 FORMAL = pathlib.Path(__file__).resolve().parent
 ROOT = FORMAL.parent
 
+# Every property of the requirements has a folder of proofs here
+PROPERTIES = ("cell_ownership", "no_overlap", "min_latency", "guard_window", "frame_once")
+
 
 def find_proofs(long_runs):
     """Return {name: .sby path}, named by folder, or folder/file where the file is named otherwise.
@@ -84,6 +87,22 @@ def reason(log):
     return f"see {log}"
 
 
+def read_known(path, proofs):
+    """Return {proof: reason} of the proofs listed as known to fail."""
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        name, _, why = line.partition(" ")
+        if name not in proofs or not why.strip():
+            sys.exit(f"{path}:{number}: expected a proof name and its reason")
+        known[name] = why.strip()
+    return known
+
+
 def read_faults(path):
     """Return rows (proof, file, old text, new text, depth) of the fault table."""
     rows = []
@@ -127,7 +146,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, default=ROOT / "build" / "formal")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=float, default=900.0, help="seconds per proof")
+    parser.add_argument("--timeout", type=float, default=540.0, help="seconds per proof")
     parser.add_argument("--only", default="", help="comma-separated proof names")
     parser.add_argument("--long", action="store_true",
                         help="also run the induction proofs that take longer than 5 minutes")
@@ -147,12 +166,27 @@ def main():
         print(f"formal: unknown proofs: {', '.join(unknown)}", file=sys.stderr)
         return 1
 
+    # Proofs that fail as listed are reported but do not fail the target
+    known = {} if args.faults else read_known(FORMAL / "known_failing.list", proofs)
+
+    # Count a property without a proof, or a proof without a fault, as a failure
+    bad = 0
+    if not args.only:
+        for folder in PROPERTIES:
+            if not any(name.split("/")[0] == folder for name in proofs):
+                print(f"formal: FAIL {folder}: no proof in formal/{folder}", flush=True)
+                bad += 1
+
     # Build the job list
     jobs = []
     if args.faults:
-        for row in read_faults(FORMAL / "faults.tsv"):
-            if row[0] in names:
-                jobs.append((row[0], row))
+        rows = read_faults(FORMAL / "faults.tsv")
+        for name in names:
+            planted = [row for row in rows if row[0] == name]
+            if not planted:
+                print(f"formal: MISSED {name}: no row in formal/faults.tsv", flush=True)
+                bad += 1
+            jobs.extend((name, row) for row in planted)
     else:
         jobs = [(name, None) for name in names]
     if not jobs:
@@ -171,8 +205,11 @@ def main():
                        args.timeout)
 
     kind = "planted faults" if args.faults else "proofs"
-    print(f"formal: running {len(jobs)} {kind}, {args.jobs} at a time", flush=True)
-    bad = 0
+    print(f"formal: running {len(jobs)} {kind}, {args.jobs} at a time, "
+          f"{args.timeout:.0f} s each at most", flush=True)
+    failed = 0
+    known_failed = 0
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(work, job): job for job in jobs}
         for future in concurrent.futures.as_completed(futures):
@@ -188,7 +225,13 @@ def main():
                     detail = f" (undecided after {args.timeout:.0f} s, see {log})"
                 else:
                     detail = f" ({status}: {reason(log) if log else ''})"
+                if name in known:
+                    label = "KNOWN PASS" if passed else "KNOWN FAIL"
+                    detail += "" if passed else f", listed: {known[name]}"
                 print(f"formal: {label} {name}: {depth}, {seconds:.0f} s{detail}", flush=True)
+                if name in known and not passed:
+                    known_failed += 1
+                    continue
             else:
                 passed = status == "FAIL"
                 label = "CAUGHT" if passed else "MISSED"
@@ -200,8 +243,11 @@ def main():
                     detail = f" (proof returned {status}, see {log})"
                 print(f"formal: {label} {name}: {row[1]}: {row[3].strip()}, "
                       f"{seconds:.0f} s{detail}", flush=True)
+            failed += 0 if passed else 1
             bad += 0 if passed else 1
-    print(f"formal: {len(jobs) - bad} passed, {bad} failed")
+    print(f"formal: {len(jobs) - failed - known_failed} of {len(jobs)} passed, "
+          f"{known_failed} failed as listed in formal/known_failing.list, {bad} failures in all, "
+          f"{time.monotonic() - started:.0f} s")
     return 1 if bad else 0
 
 

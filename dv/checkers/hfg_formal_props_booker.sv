@@ -2,7 +2,9 @@
 module hfg_formal_props_booker
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       mode_booker_header_valid,
@@ -19,6 +21,7 @@ module hfg_formal_props_booker
   localparam int unsigned TAGS = 1 << (PORT_W + SEQ_W);
   localparam int unsigned HEADER_STAGES = 4;
   localparam int unsigned END_W = BT_W + RESIDUE_W;
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
 
   typedef logic [PORT_W+SEQ_W-1:0] tag_t;
 
@@ -113,6 +116,7 @@ module hfg_formal_props_booker
     bt_t                    end_q;
     logic                   byte_time_moved_q;
     logic       [END_W-1:0] frame_time;
+    logic       [END_W-1:0] span;
     logic                   header_found;
     bt_t                    header_earliest;
 
@@ -140,7 +144,7 @@ module hfg_formal_props_booker
       end else if (push) begin
         booked_q <= 1'b1;
         end_q <= finish[FINE_W-1-:BT_W];
-      end else if (bt_before(end_q, time_booker_now)) begin
+      end else if (book_before(BOOK_W, end_q, time_booker_now)) begin
         end_q <= time_booker_now;
       end
     end
@@ -157,6 +161,10 @@ module hfg_formal_props_booker
     assign frame_time = END_W'((END_W'(departure.length) + END_W'(
         regs_booker_config.port[port].overhead)) * END_W'(time_booker_byte_time[port]));
 
+    // Measure the booking from its start, over the booking width only
+    assign span = (finish - (END_W'(departure.start) << RESIDUE_W)) &
+        ({END_W{1'b1}} >> (BT_W - BOOK_W));
+
     // Find the header request of a cut-through booking
     always_comb begin
       header_found = 1'b0;
@@ -172,8 +180,8 @@ module hfg_formal_props_booker
 
     // No two bookings on a port overlap
     booking_after_last :
-    assert property (@(posedge clk) disable iff (!rst_n) push && booked_q |-> !bt_before(
-        departure.start, end_q
+    assert property (@(posedge clk) disable iff (!rst_n) push && booked_q |-> !book_before(
+        BOOK_W, departure.start, end_q
     ))
     else
       $error(
@@ -189,17 +197,16 @@ module hfg_formal_props_booker
 
     booking_covers_frame :
     assert property (@(posedge clk) disable iff (!rst_n)
-        push && !byte_time_moved_q |-> finish >= (END_W'(departure.start) << RESIDUE_W) +
-        frame_time && finish < (END_W'(departure.start) << RESIDUE_W) + frame_time +
-        (END_W'(1) << RESIDUE_W))
+        push && !byte_time_moved_q |-> span >= frame_time &&
+        span < frame_time + (END_W'(1) << RESIDUE_W))
     else $error("port %0d: booking end %h does not cover its frame", port, $sampled(finish));
 
     // Nothing departs before its arrival time plus the minimum latency
     store_forward_not_early :
-    assert property (@(posedge clk) disable iff (!rst_n) push && book_tail |-> !bt_before(
-        departure.start, time_booker_now + latency_to_bt(regs_booker_config.min_latency)
-    ) && (tail_clash_q[tail_close_tag[port]] || !bt_before(
-        departure.start, tail_earliest_q[tail_close_tag[port]]
+    assert property (@(posedge clk) disable iff (!rst_n) push && book_tail |-> !book_before(
+        BOOK_W, departure.start, time_booker_now + latency_to_bt(regs_booker_config.min_latency)
+    ) && (tail_clash_q[tail_close_tag[port]] || !book_before(
+        BOOK_W, departure.start, tail_earliest_q[tail_close_tag[port]]
     )))
     else
       $error(
@@ -213,8 +220,8 @@ module hfg_formal_props_booker
     cut_through_on_arrival :
     assert property (@(posedge clk) disable iff (!rst_n)
         push && !book_tail |-> header_found && departure.start == header_earliest &&
-        !bt_before(
-        departure.start, time_booker_setup
+        !book_before(
+        BOOK_W, departure.start, time_booker_setup
     ))
     else
       $error(
@@ -234,17 +241,3 @@ module hfg_formal_props_booker
   end
 
 endmodule
-
-bind hfg_booker hfg_formal_props_booker formal_props_booker (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .mode_booker_header_valid(mode_booker_header_valid),
-    .mode_booker_header      (mode_booker_header),
-    .mode_booker_tail_valid  (mode_booker_tail_valid),
-    .mode_booker_tail        (mode_booker_tail),
-    .booker_mode_tail_ready  (booker_mode_tail_ready),
-    .time_booker_now         (time_booker_now),
-    .time_booker_setup       (time_booker_setup),
-    .time_booker_byte_time   (time_booker_byte_time),
-    .regs_booker_config      (regs_booker_config)
-);

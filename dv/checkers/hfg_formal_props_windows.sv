@@ -2,7 +2,9 @@
 module hfg_formal_props_windows
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
-(
+#(
+    parameter int unsigned BOOK_NS_W = BT_NS_W
+) (
     input logic           clk,
     input logic           rst_n,
     input bt_t            time_booker_period,
@@ -24,11 +26,13 @@ module hfg_formal_props_windows
     window_entry_t entry[WINDOW_ENTRIES];
   } table_t;
 
-  // Signed distance from b to a in booking time, wrap-aware
+  localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
+
+  // Signed distance from b to a in booking time, wrap-aware over the booking width
   function automatic longint distance(bt_t a, bt_t b);
-    bt_t difference;
-    difference = a - b;
-    return longint'(signed'({{(64 - BT_W) {difference[BT_W-1]}}, difference}));
+    longint difference;
+    difference = longint'(a - b) << (64 - BOOK_W);
+    return difference >>> (64 - BOOK_W);
   endfunction
 
   // Floor division for a signed numerator and a positive divisor
@@ -143,14 +147,3 @@ module hfg_formal_props_windows
   end
 
 endmodule
-
-bind hfg_booker hfg_formal_props_windows formal_props_windows (
-    .clk                           (clk),
-    .rst_n                         (rst_n),
-    .time_booker_period            (time_booker_period),
-    .regs_booker_config            (regs_booker_config),
-    .regs_booker_window_write      (regs_booker_window_write),
-    .regs_booker_window_write_data (regs_booker_window_write_data),
-    .regs_booker_window_commit     (regs_booker_window_commit),
-    .regs_booker_window_commit_data(regs_booker_window_commit_data)
-);

@@ -303,12 +303,12 @@ module hfg_formal_booker_bench
     fine_t                         next_free_q;
     bt_t                           next_free;
     logic  [DEPARTURE_COUNT_W-1:0] departure_count;
-    logic  [                  4:0] held;
+    logic  [  DEPARTURE_COUNT_W:0] held;
 
     assign next_free_q = booker.g_calendar[port].calendar.next_free_q;
     assign next_free = next_free_q[FINE_W-1-:BT_W];
     assign departure_count = booker.g_calendar[port].calendar.departure_count;
-    assign held = 5'(departure_count) + 5'd1;
+    assign held = (DEPARTURE_COUNT_W + 1)'(departure_count) + 1'b1;
 
     always_comb begin
       if (LEMMAS && rst_n) begin
@@ -328,6 +328,9 @@ module hfg_formal_booker_bench
         // Keep the next-free time between the last cycle and the calendar's reach
         assert (!bt_before(next_free, time_bt_now - time_bt_period - bt_t'(1)));
         assert (bt_before(next_free, time_bt_now + REACH + (bt_t'(held) << STEP_SHIFT)));
+
+        // Keep the calendar's departure count on the queue's own
+        assert (booker.g_calendar[port].calendar.departure_queue.count == departure_count);
 
         // Make one step at a time, into departure queue space held for it
         assert (!(booker.g_calendar[port].calendar.candidate_valid_q &&
@@ -384,97 +387,55 @@ module hfg_formal_booker_bench
       end
     end
 
-    // Keep every queued request on its PTP adjustment
-    for (genvar slot = 0; slot < PROTECTED_DEPTH; slot++) begin : g_slot
-      queued_t    protected_entry;
-      logic [2:0] protected_age;
+    // Keep every queued request on its PTP adjustment, through the queue lemmas, which only
+    // the induction proofs read
+    if (LEMMAS) begin : g_queue
+      localparam int unsigned PROTECTED_SLOTS = PROTECTED_DEPTH + 7;
+      localparam int unsigned BEST_EFFORT_SLOTS = BEST_EFFORT_DEPTH + 7;
 
-      assign protected_entry = booker.g_calendar[port].calendar.protected_queue.entries[slot];
-      assign protected_age = 3'(slot) -
-          booker.g_calendar[port].calendar.protected_queue.read_pointer_q;
+      logic    [  PROTECTED_SLOTS-1:0] protected_live;
+      queued_t [  PROTECTED_SLOTS-1:0] protected_entry;
+      logic    [BEST_EFFORT_SLOTS-1:0] best_effort_live;
+      queued_t [BEST_EFFORT_SLOTS-1:0] best_effort_entry;
+
+      assign protected_live =
+          booker.g_calendar[port].calendar.protected_queue.queue_lemmas.slot_live;
+      assign protected_entry =
+          booker.g_calendar[port].calendar.protected_queue.queue_lemmas.slot_entry;
+      assign best_effort_live =
+          booker.g_calendar[port].calendar.best_effort_queue.queue_lemmas.slot_live;
+      assign best_effort_entry =
+          booker.g_calendar[port].calendar.best_effort_queue.queue_lemmas.slot_entry;
 
       always_comb begin
-        if (LEMMAS && rst_n && 4'(protected_age) < booker.g_calendar[port].calendar.protected_count) begin
-          assert (consistent(protected_entry, gap));
+        if (rst_n) begin
+          for (int unsigned slot = 0; slot < PROTECTED_SLOTS; slot++) begin
+            if (protected_live[slot]) begin
+              assert (consistent(protected_entry[slot], gap));
+            end
+          end
+          for (int unsigned slot = 0; slot < BEST_EFFORT_SLOTS; slot++) begin
+            if (best_effort_live[slot]) begin
+              assert (consistent(best_effort_entry[slot], gap));
+            end
+          end
         end
       end
     end
 
-    // Keep the best-effort queue's count on the places that hold requests, and every request
-    // held there on its PTP adjustment
-    localparam int unsigned WORDS = BEST_EFFORT_DEPTH / 2;
-    localparam int unsigned POINTER_W = $clog2(WORDS);
-
-    queued_t [                    1:0] front;
-    logic    [                    1:0] front_count;
-    logic                              pending_valid;
-    queued_t                           pending;
-    logic    [          POINTER_W-1:0] read_pointer;
-    logic    [          POINTER_W-1:0] write_pointer;
-    logic    [            POINTER_W:0] stored;
-    logic                              reading;
-    queued_t [                    1:0] read_pair;
-    logic    [BEST_EFFORT_COUNT_W-1:0] best_effort_count;
-
-    assign front = booker.g_calendar[port].calendar.best_effort_queue.front_q;
-    assign front_count = booker.g_calendar[port].calendar.best_effort_queue.front_count_q;
-    assign pending_valid = booker.g_calendar[port].calendar.best_effort_queue.pending_valid_q;
-    assign pending = booker.g_calendar[port].calendar.best_effort_queue.pending_q;
-    assign read_pointer = booker.g_calendar[port].calendar.best_effort_queue.read_pointer_q;
-    assign write_pointer = booker.g_calendar[port].calendar.best_effort_queue.write_pointer_q;
-    assign stored = booker.g_calendar[port].calendar.best_effort_queue.stored_q;
-    assign reading = booker.g_calendar[port].calendar.best_effort_queue.reading_q;
-    assign read_pair = booker.g_calendar[port].calendar.best_effort_queue.storage.read_data_q;
-    assign best_effort_count = booker.g_calendar[port].calendar.best_effort_queue.count_q;
-
     always_comb begin
       if (LEMMAS && rst_n) begin
-        assert (front_count <= 2'd2);
-        assert (32'(stored) <= WORDS);
-        if (reading) begin
-          assert (front_count == '0);
-        end
-
         // Keep a best-effort step's request at the head until the step ends
         if ((booker.g_calendar[port].calendar.candidate_valid_q &&
              booker.g_calendar[port].calendar.step_q.best_effort) ||
             (booker.g_calendar[port].calendar.select_valid_q &&
              booker.g_calendar[port].calendar.select_best_effort_q)) begin
-          assert (front_count != '0);
+          assert (booker.g_calendar[port].calendar.best_effort_valid);
         end
-        assert (32'(best_effort_count) +
+        assert (32'(booker.g_calendar[port].calendar.best_effort_count) +
                 32'(booker.g_calendar[port].calendar.best_effort_inflight) <= BEST_EFFORT_DEPTH);
         assert (32'(booker.g_calendar[port].calendar.protected_count) +
                 32'(booker.g_calendar[port].calendar.protected_inflight) <= PROTECTED_DEPTH);
-        assert (write_pointer - read_pointer == POINTER_W'(stored));
-        assert (32'(best_effort_count) == 32'(front_count) + 32'(pending_valid) +
-                2 * 32'(stored) + 2 * 32'(reading));
-        if (front_count != '0) begin
-          assert (consistent(front[0], gap));
-        end
-        if (front_count == 2'd2) begin
-          assert (consistent(front[1], gap));
-        end
-        if (pending_valid) begin
-          assert (consistent(pending, gap));
-        end
-        if (reading) begin
-          assert (consistent(read_pair[0], gap) && consistent(read_pair[1], gap));
-        end
-      end
-    end
-
-    for (genvar word = 0; word < WORDS; word++) begin : g_word
-      queued_t [1:0] pair;
-      logic    [POINTER_W-1:0] age;
-
-      assign pair = booker.g_calendar[port].calendar.best_effort_queue.storage.memory[word];
-      assign age  = POINTER_W'(word) - read_pointer;
-
-      always_comb begin
-        if (LEMMAS && rst_n && (POINTER_W + 1)'(age) < stored) begin
-          assert (consistent(pair[0], gap) && consistent(pair[1], gap));
-        end
       end
     end
   end

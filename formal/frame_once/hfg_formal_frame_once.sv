@@ -31,46 +31,52 @@ module hfg_formal_frame_once
   // No frame reaches the mode selector in the first cycles after reset
   localparam int unsigned QUIET_CYCLES = 4;
 
-  logic                             started_q = 1'b0;
-  logic                             rst_n;
-  lt_t                              time_lt;
-  lt_t                              time_lt_next;
-  lt_t                              time_step;
-  bt_t                              time_bt_now;
-  bt_t                              time_bt_next;
-  bt_t                              time_bt_setup;
-  bt_t                              time_bt_period;
-  byte_time_t       [NUM_PORTS-1:0] time_byte_time;
-  config_t                          regs_config;
-  logic             [          2:0] quiet_q;
-  logic                             quiet;
-  port_t                            watch_ingress_q;
-  seq_t                             watch_seq_q;
-  seq_t             [NUM_PORTS-1:0] desc_seq_q;
-  seq_t             [NUM_PORTS-1:0] tail_seq_q;
-  logic             [NUM_PORTS-1:0] tail_held_q;
-  tail_record_t     [NUM_PORTS-1:0] tail_q;
+  localparam int unsigned FLIGHT_W = $clog2(hfg_classifier_pkg::ADMIT_FRAMES + 1);
+
+  logic                                           started_q = 1'b0;
+  logic                                           rst_n;
+  lt_t                                            time_lt;
+  lt_t                                            time_lt_next;
+  lt_t                                            time_step;
+  bt_t                                            time_bt_now;
+  bt_t                                            time_bt_next;
+  bt_t                                            time_bt_setup;
+  bt_t                                            time_bt_period;
+  byte_time_t       [NUM_PORTS-1:0]               time_byte_time;
+  config_t                                        regs_config;
+  logic             [          2:0]               quiet_q;
+  logic                                           quiet;
+  port_t                                          watch_ingress_q;
+  seq_t                                           watch_seq_q;
+  seq_t             [NUM_PORTS-1:0]               desc_seq_q;
+  seq_t             [NUM_PORTS-1:0]               tail_seq_q;
+  logic             [NUM_PORTS-1:0]               tail_held_q;
+  tail_record_t     [NUM_PORTS-1:0]               tail_q;
+
+  // Frames holding an admission credit, and the credits returned
+  logic             [NUM_PORTS-1:0][FLIGHT_W-1:0] flight_q;
+  logic             [NUM_PORTS-1:0]               mode_admit_context_free;
 
   // Mode selector and booker wires
-  logic             [NUM_PORTS-1:0] mode_buffer_tail_ready;
-  logic             [NUM_PORTS-1:0] mode_buffer_decision_valid;
-  header_decision_t [NUM_PORTS-1:0] mode_buffer_decision;
-  logic                             mode_booker_header_valid;
-  book_req_t                        mode_booker_header;
-  logic                             booker_mode_header_result_valid;
-  header_result_t                   booker_mode_header_result;
-  logic             [NUM_PORTS-1:0] mode_booker_tail_valid;
-  book_req_t        [NUM_PORTS-1:0] mode_booker_tail;
-  logic             [NUM_PORTS-1:0] booker_mode_tail_ready;
-  logic                             mode_buffer_release_valid;
-  release_req_t                     mode_buffer_release;
-  mode_event_t      [NUM_PORTS-1:0] mode_stats_event;
-  logic             [NUM_PORTS-1:0] booker_regs_window_pending;
-  logic             [NUM_PORTS-1:0] booker_launch_valid;
-  departure_t       [NUM_PORTS-1:0] booker_launch_departure;
-  logic                             booker_buffer_release_valid;
-  release_req_t                     booker_buffer_release;
-  booker_event_t    [NUM_PORTS-1:0] booker_stats_event;
+  logic             [NUM_PORTS-1:0]               mode_buffer_tail_ready;
+  logic             [NUM_PORTS-1:0]               mode_buffer_decision_valid;
+  header_decision_t [NUM_PORTS-1:0]               mode_buffer_decision;
+  logic                                           mode_booker_header_valid;
+  book_req_t                                      mode_booker_header;
+  logic                                           booker_mode_header_result_valid;
+  header_result_t                                 booker_mode_header_result;
+  logic             [NUM_PORTS-1:0]               mode_booker_tail_valid;
+  book_req_t        [NUM_PORTS-1:0]               mode_booker_tail;
+  logic             [NUM_PORTS-1:0]               booker_mode_tail_ready;
+  logic                                           mode_buffer_release_valid;
+  release_req_t                                   mode_buffer_release;
+  mode_event_t      [NUM_PORTS-1:0]               mode_stats_event;
+  logic             [NUM_PORTS-1:0]               booker_regs_window_pending;
+  logic             [NUM_PORTS-1:0]               booker_launch_valid;
+  departure_t       [NUM_PORTS-1:0]               booker_launch_departure;
+  logic                                           booker_buffer_release_valid;
+  release_req_t                                   booker_buffer_release;
+  booker_event_t    [NUM_PORTS-1:0]               booker_stats_event;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) begin
@@ -146,7 +152,21 @@ module hfg_formal_frame_once
     tail_q <= free_tail;
   end
 
-  // Descriptors come one per cycle at most, from a port that exists, near their arrival
+  // Count the frames of each ingress port that hold an admission credit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        flight_q[port] <= flight_q[port] +
+            FLIGHT_W'(free_desc_valid && free_desc.ingress == port_t'(port)) -
+            FLIGHT_W'(mode_admit_context_free[port]);
+      end
+    end
+  end
+
+  // Descriptors come one per cycle at most, from a port that exists, near their arrival, and
+  // only while the classifier holds a credit for the frame
   always_comb begin
     if (!rst_n || quiet) begin
       assume (!free_desc_valid);
@@ -155,6 +175,7 @@ module hfg_formal_frame_once
       assume (32'(free_desc.ingress) < NUM_PORTS);
       assume (32'(free_desc.egress) < NUM_PORTS);
       assume (free_desc.seq == desc_seq_q[free_desc.ingress]);
+      assume (32'(flight_q[free_desc.ingress]) < hfg_classifier_pkg::ADMIT_FRAMES);
       assume (!bt_before(time_bt_now, free_desc.arrival));
       assume (!bt_before(free_desc.arrival, time_bt_now - RECENT));
     end
@@ -186,6 +207,7 @@ module hfg_formal_frame_once
       .buffer_mode_tail_valid         (free_tail_valid),
       .buffer_mode_tail               (free_tail),
       .mode_buffer_tail_ready         (mode_buffer_tail_ready),
+      .mode_admit_context_free        (mode_admit_context_free),
       .buffer_mode_tap_free           (free_tap_free),
       .buffer_free_cells              (free_free_cells),
       .regs_mode_config               (regs_config),

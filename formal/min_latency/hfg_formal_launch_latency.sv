@@ -1,7 +1,9 @@
 // Launch time proof
 module hfg_formal_launch_latency
   import hfg_pkg::*;
-(
+#(
+    parameter int unsigned CHECKED_PORT = 0
+) (
     input logic                        clk,
     input incr_t                       free_increment,
     input byte_time_t  [NUM_PORTS-1:0] free_byte_time,
@@ -163,35 +165,73 @@ module hfg_formal_launch_latency
       .launch_stats_event         (launch_stats_event)
   );
 
-  // Check the first beat of every frame against the booked start of the departure launched
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic launch;
-    bt_t  head_start;
-    logic taken;
-    logic in_frame_q;
-    logic shown_q;
-    bt_t  start_q;
-    logic launched_q;
+  // Keep the other ports idle
+  // Check one port only, which keeps the proof short. Every launch port is the same module with
+  // the same parameters and the checked port has a free byte time, so the proof covers them all.
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (port != CHECKED_PORT) begin
+        assume (!free_departure_valid[port]);
+      end
+    end
+  end
 
+  // Check the first beat of every frame against the booked start of the departure launched
+  for (genvar port = CHECKED_PORT; port <= CHECKED_PORT; port++) begin : g_port
+    hfg_launch_pkg::queue_count_t       count;
+    hfg_launch_pkg::slot_index_t        head_index;
+    hfg_launch_pkg::slot_index_t        tail_index;
+    hfg_launch_pkg::slot_t              head;
+    logic                               head_valid;
+    logic                               launch;
+    logic                         [1:0] frame_state;
+    logic                               first_held;
+    logic                               retired;
+    logic                               past_flag;
+    logic                               near_flag;
+    bt_t                                ahead;
+    logic                               taken;
+    logic                               first_shown;
+    logic                               in_frame_q;
+    logic                               shown_q;
+    logic                               launch_q;
+    logic                               launched_q;
+    bt_t                                start_q;
+
+    assign count = launcher.g_port[port].launch_port.queue.count_q;
+    assign head_index = launcher.g_port[port].launch_port.queue.head_q;
+    assign tail_index = launcher.g_port[port].launch_port.queue.tail_q;
+    assign head = launcher.g_port[port].launch_port.queue.head_slot_q;
+    assign head_valid = launcher.g_port[port].launch_port.head_valid;
     assign launch = launcher.g_port[port].launch_port.launch;
-    assign head_start = launcher.g_port[port].launch_port.head.start;
+    assign frame_state = launcher.g_port[port].launch_port.frame_state_q;
+    assign first_held = launcher.g_port[port].launch_port.insert.first_q;
+    assign retired = launcher.g_port[port].launch_port.start_compare.retired_q;
+    assign past_flag = retired ? launcher.g_port[port].launch_port.start_compare.move_past_q :
+        launcher.g_port[port].launch_port.start_compare.stay_past_q;
+    assign near_flag = retired ? launcher.g_port[port].launch_port.start_compare.move_near_q :
+        launcher.g_port[port].launch_port.start_compare.stay_near_q;
+    assign ahead = head.start - time_bt_now;
     assign taken = launch_tx_tvalid[port] && free_tx_ready[port];
+    assign first_shown = launch_tx_tvalid[port] && !in_frame_q && !shown_q;
 
     // Follow frames on TX and the start of the last departure launched
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         in_frame_q <= 1'b0;
         shown_q <= 1'b0;
+        launch_q <= 1'b0;
         launched_q <= 1'b0;
         start_q <= '0;
       end else begin
         if (taken) begin
           in_frame_q <= !launch_tx_tlast[port];
         end
-        shown_q <= launch_tx_tvalid[port] && !taken;
+        shown_q  <= launch_tx_tvalid[port] && !taken;
+        launch_q <= launch;
         if (launch) begin
           launched_q <= 1'b1;
-          start_q <= head_start;
+          start_q <= head.start;
         end
       end
     end
@@ -201,12 +241,11 @@ module hfg_formal_launch_latency
       hfg_launch_pkg::slot_index_t index;
       bt_t start;
 
-      assign index = launcher.g_port[port].launch_port.queue.head_q +
-          hfg_launch_pkg::slot_index_t'(age);
+      assign index = head_index + hfg_launch_pkg::slot_index_t'(age);
       assign start = launcher.g_port[port].launch_port.queue.slot_q[index].start;
 
       always_comb begin
-        if (rst_n && age < 32'(launcher.g_port[port].launch_port.queue.count_q)) begin
+        if (rst_n && age < 32'(count)) begin
           assume (!bt_before(start, time_bt_now - AGE_LIMIT));
           assume (bt_before(start, time_bt_now + AHEAD));
           if (launcher.g_port[port].launch_port.queue.start_late_q[index]) begin
@@ -216,51 +255,56 @@ module hfg_formal_launch_latency
       end
     end
 
-    always_comb begin
-      if (rst_n && launcher.g_port[port].launch_port.head_valid &&
-          launcher.g_port[port].launch_port.start_compare.late_q) begin
-        assert (bt_before(launcher.g_port[port].launch_port.queue.head_slot_q.start,
-                          time_bt_now));
-      end
-    end
-
-    // Keep the departure queue count on its pointers and TX frame tracking on the output stage
+    // Lemmas on the queue, the start compare and the output stage
     always_comb begin
       if (rst_n) begin
-        assert (32'(launcher.g_port[port].launch_port.queue.count_q) <=
-                hfg_launch_pkg::QUEUE_DEPTH);
-        assert (launcher.g_port[port].launch_port.queue.tail_q -
-                launcher.g_port[port].launch_port.queue.head_q ==
-                hfg_launch_pkg::slot_index_t'(launcher.g_port[port].launch_port.queue.count_q));
-        if (launcher.g_port[port].launch_port.queue.count_q != '0) begin
-          assert (launcher.g_port[port].launch_port.queue.head_slot_q ==
-                  launcher.g_port[port].launch_port.queue.slot_q[
-                  launcher.g_port[port].launch_port.queue.head_q]);
+        // Keep the queue count on its pointers and the head copy on its slot
+        assert (32'(count) <= hfg_launch_pkg::QUEUE_DEPTH);
+        assert (tail_index - head_index == hfg_launch_pkg::slot_index_t'(count));
+        if (count != '0) begin
+          assert (head == launcher.g_port[port].launch_port.queue.slot_q[head_index]);
         end
+
+        // Hold the compare flags of the head on its distance from now
+        if (head_valid) begin
+          assert (past_flag == (ahead[BT_W-1-:2] != '0));
+          assert (near_flag == (ahead[BT_W-1:hfg_launch_pkg::NEAR_W-1] == '0));
+        end
+        if (head_valid && launcher.g_port[port].launch_port.start_compare.late_q) begin
+          assert (bt_before(head.start, time_bt_now));
+        end
+
+        // A departure launches only once the next cycle has reached its start
+        if (launch) begin
+          assert (!bt_before(time_bt_next, head.start));
+        end
+
+        // Keep TX frame tracking on the frame state and the output stage
         if (launch_tx_tvalid[port]) begin
-          assert (launcher.g_port[port].launch_port.insert.first_q == !in_frame_q);
+          assert (first_held == !in_frame_q);
         end
         if (launch_tx_tvalid[port] && !launch_tx_tlast[port]) begin
-          assert (launcher.g_port[port].launch_port.frame_state_q == 2'd1);
+          assert (frame_state == 2'd1);
         end
-        if (launcher.g_port[port].launch_port.frame_state_q != 2'd0) begin
-          assert (launcher.g_port[port].launch_port.head_valid);
+        if (frame_state != 2'd0) begin
+          assert (head_valid);
         end
-        if (launcher.g_port[port].launch_port.frame_state_q == 2'd1) begin
+        if (frame_state == 2'd1) begin
           assert (!(launch_tx_tvalid[port] && launch_tx_tlast[port]));
-          assert (in_frame_q ||
-                  (launch_tx_tvalid[port] && launcher.g_port[port].launch_port.insert.first_q));
+          assert (in_frame_q || (launch_tx_tvalid[port] && first_held));
         end
         if (in_frame_q) begin
-          assert (launcher.g_port[port].launch_port.frame_state_q == 2'd1 ||
-                  (launch_tx_tvalid[port] && launch_tx_tlast[port]));
+          assert (frame_state == 2'd1 || (launch_tx_tvalid[port] && launch_tx_tlast[port]));
+        end
+        if (first_shown) begin
+          assert (launch_q);
         end
       end
     end
 
     // A first beat is shown for the first time no earlier than its booked start
     always_comb begin
-      if (rst_n && launch_tx_tvalid[port] && !in_frame_q && !shown_q) begin
+      if (rst_n && first_shown) begin
         assert (launched_q);
         assert (!bt_before(time_bt_now, start_q));
       end

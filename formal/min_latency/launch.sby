@@ -1,10 +1,10 @@
 [options]
 mode prove
-depth 4
+depth 1
 multiclock off
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 ! grep -v 'hfg_ram_sp.sv' rtl/hfg_formal.f > design.f

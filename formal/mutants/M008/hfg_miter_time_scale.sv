@@ -5,27 +5,15 @@ module hfg_miter_time_scale
 (
     input logic                                clk,
     input logic                                rst_n,
-    input incr_t                               regs_time_incr,
-    input logic                                regs_time_incr_write,
-    input freq_t                               regs_time_freq,
-    input logic                                regs_time_freq_write,
-    input byte_time_t  [        NUM_PORTS-1:0] regs_time_byte_time,
-    input logic        [        NUM_PORTS-1:0] regs_time_byte_time_write,
     input logic                                convert_scale_valid,
     input logic signed [CONVERT_SECONDS_W-1:0] convert_scale_seconds
 );
 
-  logic                       started_q = 1'b0;
-  logic                       original_convert_valid;
-  logic                       mutant_convert_valid;
-  logic       [  LT_NS_W-1:0] original_convert_offset;
-  logic       [  LT_NS_W-1:0] mutant_convert_offset;
-  fine_incr_t                 original_count_incr;
-  fine_incr_t                 mutant_count_incr;
-  byte_time_t [NUM_PORTS-1:0] original_byte_time;
-  byte_time_t [NUM_PORTS-1:0] mutant_byte_time;
-  logic                       original_busy;
-  logic                       mutant_busy;
+  logic               started_q = 1'b0;
+  logic               original_convert_valid;
+  logic               mutant_convert_valid;
+  logic [LT_NS_W-1:0] original_convert_offset;
+  logic [LT_NS_W-1:0] mutant_convert_offset;
 
   // Start in reset, which may come again at any time
   always_ff @(posedge clk) begin
@@ -39,39 +27,21 @@ module hfg_miter_time_scale
   end
 
   hfg_time_scale original (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .regs_time_incr           (regs_time_incr),
-      .regs_time_incr_write     (regs_time_incr_write),
-      .regs_time_freq           (regs_time_freq),
-      .regs_time_freq_write     (regs_time_freq_write),
-      .regs_time_byte_time      (regs_time_byte_time),
-      .regs_time_byte_time_write(regs_time_byte_time_write),
-      .convert_scale_valid      (convert_scale_valid),
-      .convert_scale_seconds    (convert_scale_seconds),
-      .scale_convert_valid      (original_convert_valid),
-      .scale_convert_offset     (original_convert_offset),
-      .scale_count_incr         (original_count_incr),
-      .time_byte_time           (original_byte_time),
-      .scale_busy               (original_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .convert_scale_valid  (convert_scale_valid),
+      .convert_scale_seconds(convert_scale_seconds),
+      .scale_convert_valid  (original_convert_valid),
+      .scale_convert_offset (original_convert_offset)
   );
 
   hfg_time_scale_mutant mutant (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .regs_time_incr           (regs_time_incr),
-      .regs_time_incr_write     (regs_time_incr_write),
-      .regs_time_freq           (regs_time_freq),
-      .regs_time_freq_write     (regs_time_freq_write),
-      .regs_time_byte_time      (regs_time_byte_time),
-      .regs_time_byte_time_write(regs_time_byte_time_write),
-      .convert_scale_valid      (convert_scale_valid),
-      .convert_scale_seconds    (convert_scale_seconds),
-      .scale_convert_valid      (mutant_convert_valid),
-      .scale_convert_offset     (mutant_convert_offset),
-      .scale_count_incr         (mutant_count_incr),
-      .time_byte_time           (mutant_byte_time),
-      .scale_busy               (mutant_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .convert_scale_valid  (convert_scale_valid),
+      .convert_scale_seconds(convert_scale_seconds),
+      .scale_convert_valid  (mutant_convert_valid),
+      .scale_convert_offset (mutant_convert_offset)
   );
 
   // Every output equal
@@ -79,9 +49,6 @@ module hfg_miter_time_scale
     if (started_q) begin
       assert (original_convert_valid == mutant_convert_valid);
       assert (original_convert_offset == mutant_convert_offset);
-      assert (original_count_incr == mutant_count_incr);
-      assert (original_byte_time == mutant_byte_time);
-      assert (original_busy == mutant_busy);
     end
   end
 
@@ -93,8 +60,6 @@ module hfg_miter_time_scale
     if (started_q) begin
       assert (original.state_q == mutant.state_q);
       assert (original.pending_q == mutant.pending_q);
-      assert (original.last_job_q == mutant.last_job_q);
-      assert (original.job_q == mutant.job_q);
       assert (original.multiplicand_q == mutant.multiplicand_q);
       assert (original.multiplier_q == mutant.multiplier_q);
       assert (original.step_q == mutant.step_q);
@@ -103,8 +68,6 @@ module hfg_miter_time_scale
       assert (original.resolve_carry_q == mutant.resolve_carry_q);
       assert (original.convert_valid_q == mutant.convert_valid_q);
       assert (original.convert_offset_q == mutant.convert_offset_q);
-      assert (original.count_incr_q == mutant.count_incr_q);
-      assert (original.byte_time_q == mutant.byte_time_q);
       assert (mutant.chunk_q == -original.chunk_q);
     end
   end
