@@ -31,12 +31,13 @@ lists:
 elab: $(addprefix elab-,$(BUILDS))
 
 test: $(VENV)/ready
-	$(PYTHON) dv/scripts/run_tests.py --simulator $(SIM) --build $(BUILD) --jobs $(JOBS) \
+	$(PYTHON) dv/scripts/run_tests.py --simulator $(TEST_SIM) --build $(BUILD) --jobs $(JOBS) \
 	  --out $(OUT) --tests "$(TESTS)"
 
-# Line and branch coverage of the RTL in Verilator, exclusions in dv/coverage.vlt
+# Line, branch and cover point coverage of the Verilator runs, with exclusions in dv/coverage.vlt
+# The tests run first unless make test has left their data in the same OUT
 coverage: $(VENV)/ready
-	$(PYTHON) dv/scripts/coverage.py --build $(BUILD) --jobs $(JOBS) --out $(OUT)/coverage \
+	$(PYTHON) dv/scripts/coverage.py --build $(BUILD) --jobs $(JOBS) --out $(OUT) \
 	  --tests "$(TESTS)"
 
 mutants: $(VENV)/ready

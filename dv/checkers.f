@@ -31,3 +31,15 @@ dv/checkers/hfg_cell_buffer_staging_checker.sv
 dv/checkers/hfg_cell_buffer_bind.sv
 dv/checkers/hfg_booker_table_checker.sv
 dv/checkers/hfg_booker_tracker_checker.sv
+dv/checkers/hfg_formal_props_free_list.sv
+dv/checkers/hfg_formal_props_free_list_bind.sv
+dv/checkers/hfg_formal_props_launcher.sv
+dv/checkers/hfg_formal_props_launcher_bind.sv
+dv/checkers/hfg_formal_props_mode.sv
+dv/checkers/hfg_formal_props_mode_bind.sv
+dv/checkers/hfg_formal_props_booker.sv
+dv/checkers/hfg_formal_props_booker_bind.sv
+dv/checkers/hfg_formal_props_windows.sv
+dv/checkers/hfg_formal_props_windows_bind.sv
+dv/checkers/hfg_top_cover.sv
+dv/checkers/hfg_top_cover_bind.sv

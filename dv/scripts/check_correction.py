@@ -39,6 +39,22 @@ def main():
         print("check_correction: %s does not exist" % path)
         return 1
 
+    # LT of every change of the increment, when the test wrote them
+    changes_path = os.path.join(os.path.dirname(path), "time_changes.txt")
+    changes = None
+    if os.path.exists(changes_path):
+        changes = []
+        with open(changes_path) as handle:
+            for line in handle:
+                if not line.startswith("change "):
+                    continue
+                fields = {key: int(value) for key, value in (
+                    item.split("=", 1) for item in line.split()[1:])}
+                changes.append(fractions.Fraction(fields["lt_ns"]) +
+                               fractions.Fraction(fields["lt_frac"], 1 << 32))
+        print("check_correction: %d changes of the increment" % len(changes), flush=True)
+    spanning = 0
+
     frames = 0
     faulty = 0
     worst = fractions.Fraction(0)
@@ -67,6 +83,15 @@ def main():
             seen[key] = seen.get(key, 0) + 1
             error = abs((after - before) * LSB - check_tx.exact_residence(record)) / LSB
             worst = max(worst, error)
+
+            # Residence times that span a change, from the SFD to the launch
+            if changes:
+                launch = fractions.Fraction(record["launch_ns"]) + fractions.Fraction(
+                    record["launch_frac"], 1 << 32)
+                sfd = launch - check_tx.exact_residence(record) + fractions.Fraction(
+                    record["egress_latency"] + record["ingress_latency"], 1 << 16)
+                if any(sfd < change <= launch for change in changes):
+                    spanning += 1
             if frames % 1000 == 0:
                 print("check_correction: %d frames read" % frames, flush=True)
 
@@ -81,6 +106,14 @@ def main():
     print("FIGURE correction_accuracy_lsb=%.6f target=%d error=%s messages=%d" % (
         float(worst), TARGET_LSB, worst, messages))
     failed = False
+    if messages == 0:
+        print("check_correction: no event message was checked")
+        failed = True
+    if changes is not None:
+        print("check_correction: %d event messages span a change of the increment" % spanning)
+        if spanning == 0:
+            print("check_correction: no residence time spans a change")
+            failed = True
     if faulty:
         print("check_correction: %d of %d frames with faults" % (faulty, frames))
         failed = True

@@ -1,41 +1,18 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL over the test suite."""
+"""Line, branch and cover point coverage of the RTL over the test suite."""
 
 import argparse
+import json
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-
-
-def read_rows(path):
-    rows = []
-    for line in path.read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            rows.append(line.split())
-    return rows
-
-
-def read_names(path):
-    return [row[0] for row in read_rows(path)]
-
-
-def interleave(names, rows):
-    """Order tests so that each testbench's first test starts early, as each one builds it."""
-    bench = {row[0]: tuple(row[1:3]) for row in rows}
-    groups = {}
-    for name in names:
-        groups.setdefault(bench.get(name), []).append(name)
-    ordered = []
-    while any(groups.values()):
-        for group in groups.values():
-            if group:
-                ordered.append(group.pop(0))
-    return ordered
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+import run_tests  # noqa: E402
 
 
 def read_info(path):
@@ -56,51 +33,106 @@ def read_info(path):
     return files
 
 
+def read_cover_points(path):
+    """Return {(module, name): hits} for the user cover points in a Verilator data file."""
+    points = {}
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        body, count = line[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+        if fields.get("t") != "user":
+            continue
+        module = fields.get("page", "").split("/", 1)[-1]
+        key = (module, fields.get("o", fields.get("h", "?")))
+        points[key] = points.get(key, 0) + int(count)
+    return points
+
+
+def listed_cover_points():
+    """Return (module, name) of every cover property in the cover modules of dv/checkers.f."""
+    points = []
+    for line in run_tests.CHECKERS.read_text().splitlines():
+        name = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if not name.endswith("_cover.sv"):
+            continue
+        module = pathlib.Path(name).stem
+        text = re.sub(r"//[^\n]*", " ", pathlib.Path(name).read_text())
+        points.extend((module, label) for label in
+                      re.findall(r"\b(\w+)\s*:\s*cover\s+property\b", text))
+    return points
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def earlier_run(out, build, names):
+    """Return the data files of a make test run in the same OUT, or None if it does not fit."""
+    manifest_path = out / "test" / run_tests.MANIFEST
+    if not manifest_path.exists():
+        return None, "no test run with coverage in this OUT"
+    manifest = json.loads(manifest_path.read_text())
+    if manifest.get("build") != build:
+        return None, f"the test run was of the {manifest.get('build')} build"
+    if manifest.get("sources") != run_tests.source_digest():
+        return None, "sources changed since the test run"
+    missing = [name for name in names if name not in manifest["tests"]]
+    if missing:
+        return None, f"the test run left out {', '.join(missing)}"
+    return manifest["tests"], ""
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("build/coverage"))
+    parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("build"))
     parser.add_argument("--build", default="large")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--tests", default="", help="comma-separated names, else the suite")
     parser.add_argument("--minimum", type=float, default=90.0, help="percent of lines and branches")
-    parser.add_argument("--timeout", type=float, default=3600.0,
-                        help="seconds per test, a shared build included")
-    parser.add_argument("--waivers", type=pathlib.Path, default=pathlib.Path("dv/coverage.vlt"))
     args = parser.parse_args()
     os.chdir(ROOT)
+    args.out = args.out.resolve()
+    report = args.out / "coverage"
     failures = []
+    if not run_tests.COVERAGE_CONFIG.exists():
+        sys.exit(f"coverage: no exclusion file {run_tests.COVERAGE_CONFIG}")
 
-    # Choose the tests: the suite without the tests known to fail
-    rows = read_rows(pathlib.Path("dv/tests.list"))
-    suite = [row[0] for row in rows]
-    known = set(read_names(pathlib.Path("dv/known_failing.list")))
-    names = [name for name in args.tests.split(",") if name] or \
-        [name for name in suite if name not in known]
-    names = interleave(names, rows)
-    skipped = [name for name in suite if name not in names]
-    print(f"coverage: {len(names)} tests in Verilator, {args.build} build, "
-          f"{len(skipped)} of the suite not run", flush=True)
-    for name in skipped:
+    # Choose the tests: the Verilator rows of the suite, without the tests known to fail
+    tests = run_tests.read_tests(pathlib.Path("dv/tests.list"))
+    known = run_tests.read_known(pathlib.Path("dv/known_failing.list"), tests)
+    unchecked = run_tests.unchecked_properties()
+    chosen = [name for name in args.tests.split(",") if name] or list(tests)
+    unknown = [name for name in chosen if name not in tests]
+    if unknown:
+        sys.exit(f"coverage: unknown tests: {', '.join(unknown)}")
+    names = [name for name in chosen if name not in known and
+             "verilator" in run_tests.choose_simulators(tests[name], "", unchecked)]
+    for name in chosen:
         if name in known:
-            print(f"coverage: not run {name} (known failing)", flush=True)
-    if not args.waivers.exists():
-        sys.exit(f"coverage: no exclusion file {args.waivers}")
+            print(f"coverage: not counted {name} (known failing)", flush=True)
+        elif name not in names:
+            print(f"coverage: not counted {name} (runs in the simulator only)", flush=True)
+    print(f"coverage: {len(names)} tests in Verilator, {args.build} build", flush=True)
 
-    # Run them, one build per testbench
-    shutil.rmtree(args.out, ignore_errors=True)
-    args.out.mkdir(parents=True)
-    environment = dict(os.environ, COVERAGE_CONFIG=str(args.waivers.resolve()),
-                       SIM_CACHE=str((args.out / "builds").resolve()))
-    runner = subprocess.run([sys.executable, "dv/scripts/run_tests.py", "--simulator", "verilator",
-                             "--build", args.build, "--jobs", str(args.jobs), "--timeout",
-                             str(args.timeout), "--out",
-                             str(args.out), "--tests", ",".join(names)], env=environment)
-    if runner.returncode != 0:
-        failures.append("a test failed")
+    # Take the data of make test when it fits, else run the tests
+    statuses, reason = earlier_run(args.out, args.build, names)
+    if statuses is None:
+        print(f"coverage: running the tests, because {reason}", flush=True)
+        runner = subprocess.run([sys.executable, "dv/scripts/run_tests.py", "--simulator",
+                                 "listed", "--build", args.build, "--jobs", str(args.jobs),
+                                 "--out", str(args.out), "--tests", ",".join(chosen)])
+        if runner.returncode != 0:
+            failures.append("a test failed")
+        statuses, reason = earlier_run(args.out, args.build, names)
+        if statuses is None:
+            print(f"coverage: FAILED, {reason}", flush=True)
+            return 1
+    else:
+        print(f"coverage: merging the data of the test run in {args.out / 'test'}", flush=True)
+    for name in names:
+        if statuses.get(name) != "PASS":
+            failures.append(f"{name} did not pass ({statuses.get(name)})")
 
     # Require data from every run
     data = []
@@ -115,12 +147,14 @@ def main():
         return 1
 
     # Merge, and keep the RTL only
+    shutil.rmtree(report, ignore_errors=True)
+    report.mkdir(parents=True)
     print(f"coverage: merging {len(data)} data files", flush=True)
-    merged = args.out / "merged.dat"
-    info = args.out / "merged.info"
+    merged = report / "merged.dat"
+    info = report / "merged.info"
     for command in (["verilator_coverage", "--write", str(merged), *data],
                     ["verilator_coverage", "--write-info", str(info), str(merged)],
-                    ["verilator_coverage", "--annotate", str(args.out / "annotated"),
+                    ["verilator_coverage", "--annotate", str(report / "annotated"),
                      "--annotate-min", "1", str(merged)]):
         if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
             failures.append(f"{command[0]} {command[1]} failed")
@@ -163,7 +197,35 @@ def main():
         failures.append(f"line coverage {line_percent:.1f} % is below {args.minimum:.0f} %")
     if branch_percent < args.minimum:
         failures.append(f"branch coverage {branch_percent:.1f} % is below {args.minimum:.0f} %")
-    print(f"coverage: uncovered lines are marked in {args.out / 'annotated'}")
+    print(f"coverage: uncovered lines are marked in {report / 'annotated'}")
+
+    # Report every cover point with its hits, and fail on any that no test hit
+    hits = read_cover_points(merged) if merged.exists() else {}
+    listed = listed_cover_points()
+    if not listed:
+        failures.append(f"no cover point in the cover modules of {run_tests.CHECKERS}")
+    for key in hits:
+        if key not in listed:
+            listed.append(key)
+    hit_by = {}
+    for path in data:
+        for key, count in read_cover_points(pathlib.Path(path)).items():
+            if count:
+                hit_by.setdefault(key, []).append(pathlib.Path(path).parent.name)
+    hit_count = 0
+    for module, name in listed:
+        count = hits.get((module, name))
+        if count is None:
+            failures.append(f"no data for cover point {module}.{name}")
+            count = 0
+        hit_count += 1 if count else 0
+        tests = sorted(hit_by.get((module, name), []))
+        print(f"coverage: cover {module}.{name:28} {count:9} in {len(tests):2} tests "
+              f"{' '.join(tests)}".rstrip(), flush=True)
+    print(f"coverage: cover points hit {hit_count} of {len(listed)}", flush=True)
+    for module, name in listed:
+        if hits.get((module, name)) == 0:
+            failures.append(f"cover point {module}.{name} not hit")
 
     for failure in failures:
         print(f"coverage: {failure}", flush=True)

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
-"""Run tests from dv/tests.list in the simulator and report each as it ends."""
+"""Run tests from dv/tests.list and report each as it ends."""
 
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -12,6 +15,17 @@ import sys
 import time
 
 MARKER = "TEST PASSED"
+COVERAGE_CONFIG = pathlib.Path("dv/coverage.vlt")
+CHECKERS = pathlib.Path("dv/checkers.f")
+MANIFEST = "coverage_run.json"
+
+# Files whose change makes earlier coverage data stale
+SOURCE_FOLDERS = ("rtl", "dv/checkers", "dv/models", "dv/tb", "dv/unit", "dv/tests")
+SOURCE_FILES = ("dv/checkers.f", "dv/macro_models.f", "dv/coverage.vlt", "dv/tests.list",
+                "tools/sim.sh")
+
+# Property operators that Verilator accepts without checking them
+UNCHECKED_OPERATORS = re.compile(r"\b(or|within)\b|\[->|\[=")
 
 
 def read_list(path, min_fields):
@@ -68,6 +82,64 @@ def read_known(path, tests):
     return known
 
 
+def source_digest():
+    """Return a digest of every source that a test run reads, from the project root."""
+    digest = hashlib.sha256()
+    paths = [pathlib.Path(name) for name in SOURCE_FILES]
+    for folder in SOURCE_FOLDERS:
+        paths.extend(path for path in pathlib.Path(folder).rglob("*") if path.is_file())
+    for path in sorted(set(paths)):
+        if path.is_file():
+            digest.update(str(path).encode() + b"\0")
+            digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def unchecked_properties():
+    """Return the bound checkers that use a property operator Verilator does not check."""
+    found = []
+    for line in CHECKERS.read_text().splitlines():
+        name = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if not name:
+            continue
+        text = pathlib.Path(name).read_text(errors="replace")
+
+        # Drop comments, strings and event controls, which use `or` legitimately
+        text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+        text = re.sub(r"//[^\n]*", " ", text)
+        text = re.sub(r'"(\\.|[^"\\])*"', '""', text)
+        text = re.sub(r"@\s*\([^)]*\)", " ", text)
+        if UNCHECKED_OPERATORS.search(text):
+            found.append(name)
+    return found
+
+
+def choose_simulators(test, forced, unchecked):
+    """Return the simulators that run a test.
+
+    A row with random_init runs in the simulator, because only the simulator starts the design
+    alone from the row's own random state. A top-level row also runs there while a bound checker
+    uses an operator that Verilator does not check. Every other row runs in Verilator, which also
+    collects line, branch and cover point coverage.
+    """
+    if forced:
+        return [forced]
+    if test["random_init"]:
+        return ["simulator"]
+    if unchecked and str(CHECKERS) in test_filelist_text(test):
+        return ["verilator", "simulator"]
+    return ["verilator"]
+
+
+def test_filelist_text(test):
+    text = ""
+    for build in ("large", "small", "formal"):
+        path = pathlib.Path(test["filelist"].replace("{build}", build))
+        if path.exists():
+            text += path.read_text()
+    return text
+
+
 def run_command(command, log, timeout, environment=None):
     """Run a command in its own process group; return its exit code, or None on time-out."""
     with open(log, "w") as out:
@@ -81,9 +153,15 @@ def run_command(command, log, timeout, environment=None):
             return None
 
 
-def run_test(name, test, args):
+def timed_test(name, test, simulator, directory, args):
+    """Return (status, detail, minutes) for one run."""
+    started = time.monotonic()
+    status, detail = run_test(name, test, simulator, directory, args)
+    return status, detail, (time.monotonic() - started) / 60
+
+
+def run_test(name, test, simulator, directory, args):
     """Return (status, detail) with status PASS, FAIL, NOBUILD or TIMEOUT."""
-    directory = args.out / "test" / name
     shutil.rmtree(directory, ignore_errors=True)
     directory.mkdir(parents=True)
     started = time.monotonic()
@@ -105,9 +183,14 @@ def run_test(name, test, args):
     build = test["build"] or args.build
     filelist = test["filelist"].replace("{build}", build)
     plusargs = [arg.replace("{dir}", str(directory)) for arg in test["plusargs"]]
-    command = ["tools/sim.sh", args.simulator, str(directory), filelist, test["top"],
+    command = ["tools/sim.sh", simulator, str(directory), filelist, test["top"],
                test["seed"], *plusargs]
     environment = dict(os.environ, RANDOM_INIT=test["random_init"])
+    if simulator == "verilator" and args.coverage:
+        environment["COVERAGE_CONFIG"] = str(COVERAGE_CONFIG.resolve())
+    if simulator == "verilator":
+        environment["SIM_CACHE"] = str(args.cache.resolve())
+        environment.setdefault("SIM_BUILD_JOBS", str(max(2, args.jobs // 2)))
     code = run_command(command, directory / "run.log", left(), environment)
     sim_log = directory / "sim.log"
     if code is None:
@@ -133,19 +216,40 @@ def run_test(name, test, args):
     return "FAIL", f"see {sim_log}"
 
 
+def interleave(jobs, tests):
+    """Start each testbench's first test early, the largest first, as that test builds it."""
+    groups = {}
+    for job in jobs:
+        test = tests[job[0]]
+        key = (job[1], test["filelist"].replace("{build}", test["build"]), test["top"])
+        groups.setdefault(key, []).append(job)
+    ordered = []
+    groups = sorted(groups.values(), key=len, reverse=True)
+    while any(groups):
+        for group in groups:
+            if group:
+                ordered.append(group.pop(0))
+    return ordered
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--simulator", required=True)
+    parser.add_argument("--simulator", default="listed",
+                        help="listed (each row's own choice), simulator or verilator")
     parser.add_argument("--build", default="large")
     parser.add_argument("--tests", default="", help="comma-separated names, all when empty")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=float, default=1200.0, help="seconds per test")
+    parser.add_argument("--timeout", type=float, default=3600.0,
+                        help="seconds per test, a shared build included")
     parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("build"))
+    parser.add_argument("--coverage", action="store_true",
+                        help="collect coverage in every Verilator run (always with listed)")
     parser.add_argument("--list", type=pathlib.Path, default=pathlib.Path("dv/tests.list"))
     parser.add_argument("--known", type=pathlib.Path,
                         default=pathlib.Path("dv/known_failing.list"))
     args = parser.parse_args()
 
+    # The current folder is the project root, which the mutant runs replace by a copy
     tests = read_tests(args.list)
     known = read_known(args.known, tests)
     names = [name for name in args.tests.split(",") if name] or list(tests)
@@ -154,22 +258,63 @@ def main():
         sys.exit(f"unknown tests: {', '.join(unknown)}")
     if not names:
         sys.exit(f"no tests in {args.list}")
+    forced = "" if args.simulator == "listed" else args.simulator
+    args.coverage = args.coverage or not forced
+    args.cache = args.out / "sim_cache"
 
-    print(f"running {len(names)} tests in the {args.simulator} simulator, "
-          f"{args.jobs} at a time", flush=True)
+    # Keep top-level tests in the simulator too while a checker needs it
+    unchecked = unchecked_properties()
+    for name in unchecked:
+        print(f"{name} uses a property operator that Verilator does not check, so top-level "
+              f"tests run in the simulator as well", flush=True)
+
+    # Start from no earlier build or coverage data
+    shutil.rmtree(args.cache, ignore_errors=True)
+    (args.out / "test").mkdir(parents=True, exist_ok=True)
+    (args.out / "test" / MANIFEST).unlink(missing_ok=True)
+    digest = source_digest() if args.coverage else ""
+
+    jobs = []
+    for name in names:
+        simulators = choose_simulators(tests[name], forced, unchecked)
+        for simulator in simulators:
+            label = name if simulator == simulators[0] else f"{name}.{simulator}"
+            jobs.append((name, simulator, label))
+    jobs = interleave(jobs, tests)
+    in_verilator = sum(1 for job in jobs if job[1] == "verilator")
+    print(f"running {len(names)} tests, {in_verilator} runs in Verilator"
+          f"{' with coverage' if args.coverage and in_verilator else ''} and "
+          f"{len(jobs) - in_verilator} in the simulator, {args.jobs} at a time", flush=True)
+
     results = {}
+    run_status = {}
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, name, tests[name], args): name for name in names}
+        futures = {}
+        for name, simulator, label in jobs:
+            directory = args.out / "test" / label
+            futures[pool.submit(timed_test, name, tests[name], simulator, directory, args)] = \
+                (name, simulator, label, directory)
         for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            status, detail = future.result()
-            results[name] = status
-            (args.out / "test" / name / "result").write_text(status + "\n")
+            name, simulator, label, directory = futures[future]
+            status, detail, minutes = future.result()
+            run_status[label] = (name, simulator, status)
+            if results.get(name, "PASS") == "PASS":
+                results[name] = status
+            (directory / "result").write_text(status + "\n")
             if name in known:
-                label = "KNOWN PASS" if status == "PASS" else f"KNOWN {status}"
+                shown = "KNOWN PASS" if status == "PASS" else f"KNOWN {status}"
             else:
-                label = status
-            print(f"{label:14} {name} {detail}".rstrip(), flush=True)
+                shown = status
+            print(f"{shown:14} {label} ({simulator}, {minutes:.1f} min) {detail}"
+                  .rstrip(), flush=True)
+
+    # Record which runs left coverage data, for make coverage to merge
+    if args.coverage:
+        covered = {name: status for name, simulator, status in run_status.values()
+                   if simulator == "verilator"}
+        manifest = {"sources": digest, "build": args.build, "tests": covered}
+        (args.out / "test" / MANIFEST).write_text(json.dumps(manifest, indent=1) + "\n")
 
     passed = [name for name in names if results[name] == "PASS"]
     failed = [name for name in names if results[name] != "PASS" and name not in known]
@@ -182,7 +327,8 @@ def main():
     for name in failed:
         print(f"failed: {name}")
     print(f"{len(known_failed)} known failing tests failed as listed")
-    print(f"tests: {len(passed)} passed, {len(failed)} failed")
+    print(f"tests: {len(passed)} passed, {len(failed)} failed in "
+          f"{(time.monotonic() - started) / 60:.1f} min")
     return 1 if failed else 0
 
 

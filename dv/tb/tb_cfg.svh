@@ -75,16 +75,14 @@ class tb_cfg;
     return (period_incr << 8) + 64'((product + (128'sd1 <<< 31)) >>> 32);
   endfunction
 
-  // Byte time scaled by the frequency word, rounded up at 2^-40 ns
+  // Byte time scaled by the frequency word and its headroom: B + ceil(B x (F + 2^29) / 2^40)
   function bit [39:0] scaled_byte_time(int p);
-    longint signed product;
-    bit [79:0] wide;
-    bit [79:0] magnitude;
-    bit [39:0] base = port[p].byte_time;
-    magnitude = 80'(base) * 80'(freq_word < 0 ? -freq_word : freq_word);
-    if (freq_word >= 0) wide = (80'(base) << 40) + magnitude + ((80'(1) << 40) - 1);
-    else wide = (80'(base) << 40) - magnitude + ((80'(1) << 40) - 1);
-    return wide[79:40];
+    logic signed [127:0] product;
+    logic signed [127:0] value;
+    product = $signed({88'h0, port[p].byte_time}) * (128'(freq_word) + (128'sd1 <<< 29));
+    value = $signed({88'h0, port[p].byte_time}) + ((product + (128'sd1 <<< 40) - 1) >>> 40);
+    if (value > 128'sh00FF_FFFF_FFFF) return 40'hFF_FFFF_FFFF;
+    return 40'(value);
   endfunction
 
   function tb_time_t duration(int p, int length);

@@ -153,3 +153,311 @@ class tb_counts;
                                   $sformatf(" to %0d", high[counter][port]) : ""));
   endfunction
 endclass
+
+// Tail queues of one egress replayed from its arrivals and its departures on TX. The launcher and
+// the departure queue hold 132 bookings, and each class queue holds 32 requests counted with the
+// calendar's intake stages.
+class tb_queue_replay;
+  int bookings = 132;
+  int waiting = 32;
+
+  // Cycles from a last RX beat to the calendar taking the tail request
+  int take_early = 1;
+  int take_late = 41;
+
+  // Cycles from the last TX beat of a frame to the booking of a queued request in its place
+  int free_early = 1;
+  int free_late = 12;
+
+  // Verdicts per frame: must drop, must be kept or either
+  tb_frame frames[$];
+  bit      must_drop[$];
+  bit      must_keep[$];
+  int      dropped_low[2];
+  int      dropped_high[2];
+  int      offered[2];
+
+  // Log every arrival of the pessimistic replay from this cycle on, when not negative
+  longint  trace_from = -1;
+
+  // Fullest state of the pessimistic replay
+  int      peak_held;
+  int      peak_queued[2];
+
+  // Replay one bound of the timing. The optimistic bound frees places early and takes requests
+  // late, so it drops the fewest frames.
+  function void replay(tb_scoreboard scoreboard, int port, bit optimistic, ref bit dropped[$]);
+    longint events[$];
+    int held = 0;
+    int queued[2] = '{0, 0};
+    int take = optimistic ? take_late : take_early;
+    int free = optimistic ? free_early : free_late;
+    dropped.delete();
+    peak_held = 0;
+    peak_queued = '{0, 0};
+
+    // Encode cycle, order within the cycle and index, so that a plain sort orders the events
+    foreach (frames[i]) begin
+      dropped.push_back(0);
+      events.push_back(((frames[i].last_cycle + take) << 22) | (longint'(optimistic) << 21) |
+                       longint'(i));
+    end
+    foreach (scoreboard.departed_cycle[port][i])
+      events.push_back(((scoreboard.departed_cycle[port][i] + free) << 22) |
+                       (longint'(!optimistic) << 21) | (longint'(1) << 20));
+    events.sort();
+
+    foreach (events[e]) begin
+      bit departure = events[e][20];
+      int index = int'(events[e] & 64'hF_FFFF);
+      if (departure) begin
+        if (held > 0) held--;
+        if (queued[1] > 0) begin
+          queued[1]--;
+          held++;
+        end else if (queued[0] > 0) begin
+          queued[0]--;
+          held++;
+        end
+      end else begin
+        int protect = frames[index].protect;
+        if (held < bookings && queued[0] == 0 && queued[1] == 0) held++;
+        else if (queued[protect] < waiting) queued[protect]++;
+        else dropped[index] = 1;
+        if (!optimistic && trace_from >= 0 && frames[index].last_cycle >= trace_from)
+          tb_log::info($sformatf("queues: %s taken at %0d with %0d booked, %0d and %0d waiting%s",
+                                 frames[index].describe(), events[e] >> 22, held, queued[0],
+                                 queued[1], dropped[index] ? ", dropped" :
+                                 frames[index].captured ? "" : ", dropped by the block"));
+      end
+      if (held > peak_held) peak_held = held;
+      foreach (queued[c]) if (queued[c] > peak_queued[c]) peak_queued[c] = queued[c];
+    end
+  endfunction
+
+  // Decide every stored frame to a port, and narrow each frame's outcomes to the verdict
+  function void predict(tb_model model, tb_scoreboard scoreboard, int port);
+    bit fewest[$];
+    bit most[$];
+    frames.delete();
+    must_drop.delete();
+    must_keep.delete();
+    foreach (model.frames[i]) begin
+      tb_frame frame = model.frames[i];
+      if (frame.epoch != model.epoch || !frame.done || frame.aborted || !frame.hit ||
+          frame.egress != port || frame.sf_drop != DROP_NONE ||
+          !(frame.captured || (frame.may & drop_bit(DROP_QUEUE_FULL)) != 0))
+        continue;
+      if (frame.ct_offer)
+        tb_log::error($sformatf("queues: %s may cut through, which the replay does not follow",
+                                frame.describe()));
+      frames.push_back(frame);
+    end
+    if (frames.size() >= (1 << 20)) $fatal(1, "queues: too many frames to replay");
+
+    replay(scoreboard, port, 1, fewest);
+    replay(scoreboard, port, 0, most);
+    dropped_low = '{0, 0};
+    dropped_high = '{0, 0};
+    offered = '{0, 0};
+    foreach (frames[i]) begin
+      tb_frame frame = frames[i];
+      must_drop.push_back(fewest[i] && most[i]);
+      must_keep.push_back(!fewest[i] && !most[i]);
+      offered[frame.protect]++;
+      if (must_drop[i]) dropped_low[frame.protect]++;
+      if (!must_keep[i]) dropped_high[frame.protect]++;
+
+      // Every frame of the port is checked against its verdict
+      if (must_drop[i]) begin
+        if (frame.captured)
+          tb_log::error($sformatf("queues: %s left port %0d, but its class queue was full",
+                                  frame.describe(), port));
+        frame.may = drop_bit(DROP_QUEUE_FULL);
+      end else if (must_keep[i]) frame.may &= ~drop_bit(DROP_QUEUE_FULL);
+      else frame.may |= drop_bit(DROP_QUEUE_FULL);
+    end
+  endfunction
+endclass
+
+// Admission and header records of every ingress port, replayed from the accepted beats. Admission
+// is exact. Whether an overflow frame takes a lookup slot of its own is not fixed, so the header
+// records are replayed both ways, and a frame that overflows in one way only may go either way.
+class tb_admission;
+  tb_model  model;
+  tb_time   time_model;
+  tb_rx_mac rx[NUM_PORTS];
+  int       places = 8;
+  int       records = 4;
+
+  // Cycles from the last beat to the first cycle out of flight: two for a runt, and the hold of
+  // eight cycles per port plus eight for every other frame
+  int       runt_leave = 2;
+  int       hold = 8 * NUM_PORTS + 8;
+
+  // Log the replay of every frame that starts before this cycle
+  longint   trace_until = -1;
+
+  // Verdicts
+  tb_frame  frames[$];
+  bit       refused[$];
+  bit       overflow_low[$];
+  bit       overflow_high[$];
+  longint   slot[$];
+  int       refused_count[NUM_PORTS];
+  int       overflow_count[NUM_PORTS][2];
+  int       either_count[NUM_PORTS];
+
+  // Frames refused one cycle before a place frees, and frames admitted in the first cycle of a
+  // free place
+  int       refused_at_edge = 0;
+  int       admitted_at_edge = 0;
+
+  function new(tb_model model, tb_rx_mac rx[NUM_PORTS]);
+    this.model = model;
+    this.time_model = model.time_model;
+    this.rx = rx;
+  endfunction
+
+  // First lookup slot of a port at or after a cycle
+  function longint slot_from(int port, longint cycle);
+    longint index = cycle - time_model.active_cycle;
+    longint offset = ((port - index) % NUM_PORTS + NUM_PORTS) % NUM_PORTS;
+    return cycle + offset;
+  endfunction
+
+  // Cycle in which the beat that completes the key was accepted
+  function longint key_cycle(tb_frame frame);
+    int beat = (frame.tag_count == 0) ? 1 : 2;
+    if (!rx[frame.ingress].early_beats.exists(frame.tag) ||
+        rx[frame.ingress].early_beats[frame.tag].size() <= beat) begin
+      tb_log::error($sformatf("admission: no record of beat %0d of %s", beat, frame.describe()));
+      return frame.last_cycle;
+    end
+    return rx[frame.ingress].early_beats[frame.tag][beat];
+  endfunction
+
+  // Frames of a port before frame i that are in flight in a cycle
+  function int held_at(int first, int i, longint cycle);
+    int held = 0;
+    for (int j = first; j < i; j++) begin
+      longint last_in_flight = frames[j].last_cycle +
+                               (frames[j].key_complete ? hold : runt_leave) - 1;
+      if (!refused[j] && frames[j].first_cycle < cycle && last_in_flight >= cycle) held++;
+    end
+    return held;
+  endfunction
+
+  // Admission of one port in frame order
+  function void admit_port(int first);
+    for (int i = first; i < frames.size(); i++) begin
+      refused[i] = held_at(first, i, frames[i].first_cycle) >= places;
+      if (refused[i] && held_at(first, i, frames[i].first_cycle + 1) < places) refused_at_edge++;
+      if (!refused[i] && held_at(first, i, frames[i].first_cycle - 1) >= places)
+        admitted_at_edge++;
+    end
+  endfunction
+
+  // Header records of one port. A record is held from the cycle after its key beat to the cycle
+  // before its descriptor, and an overflow frame waits from that cycle to its slot.
+  function void records_port(int port, int first, bit overflow_takes_slot, ref bit overflow[$]);
+    longint previous_slot = -1;
+    longint slots[$];
+    for (int i = first; i < frames.size(); i++) begin
+      tb_frame frame = frames[i];
+      longint key;
+      int waiting = 0;
+      bit overflow_waiting = 0;
+      overflow[i] = 0;
+      slots.push_back(-1);
+      if (refused[i] || !frame.key_complete) continue;
+      key = key_cycle(frame);
+      for (int j = first; j < i; j++) begin
+        longint slot_j = slots[j - first];
+        if (slot_j < 0 || key_cycle(frames[j]) + 1 > key) continue;
+        if (!overflow[j] && key <= slot_j + 2) waiting++;
+        if (overflow[j] && key <= slot_j) overflow_waiting = 1;
+      end
+      overflow[i] = waiting >= records || overflow_waiting;
+
+      // Every frame starts after the frames before it, an overflow frame taking a slot or not
+      if (overflow[i] && !overflow_takes_slot) slots[i - first] = previous_slot + 1;
+      else begin
+        longint from = (previous_slot >= key + 1) ? previous_slot + 1 : key + 1;
+        slots[i - first] = slot_from(port, from);
+        previous_slot = slots[i - first];
+      end
+      if (overflow_takes_slot) slot[i] = slots[i - first];
+    end
+  endfunction
+
+  // Replay every port, narrow each frame's outcomes to the verdict and check what left
+  function void predict();
+    frames.delete();
+    refused.delete();
+    overflow_low.delete();
+    overflow_high.delete();
+    slot.delete();
+    refused_at_edge = 0;
+    admitted_at_edge = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int first = frames.size();
+      bit taking[$];
+      bit passing[$];
+      foreach (model.frames[i]) begin
+        tb_frame frame = model.frames[i];
+        if (frame.epoch == model.epoch && frame.ingress == p && frame.started && frame.done &&
+            !frame.aborted) begin
+          frames.push_back(frame);
+          refused.push_back(0);
+          overflow_low.push_back(0);
+          overflow_high.push_back(0);
+          slot.push_back(-1);
+        end
+      end
+      admit_port(first);
+      taking = overflow_low;
+      passing = overflow_low;
+      records_port(p, first, 0, passing);
+      records_port(p, first, 1, taking);
+      for (int i = first; i < frames.size(); i++) begin
+        overflow_low[i] = taking[i] && passing[i];
+        overflow_high[i] = taking[i] || passing[i];
+      end
+      refused_count[p] = 0;
+      overflow_count[p] = '{0, 0};
+      either_count[p] = 0;
+    end
+
+    foreach (frames[i]) begin
+      tb_frame frame = frames[i];
+      int port = frame.ingress;
+      if (frame.first_cycle < trace_until)
+        tb_log::info($sformatf("admission: %s beats %0d to %0d, refused %0d, overflow %0d%0d, slot %0d, %s",
+                               frame.describe(), frame.first_cycle, frame.last_cycle, refused[i],
+                               overflow_low[i], overflow_high[i], slot[i],
+                               frame.captured ? "left" : "missing"));
+      if (refused[i]) begin
+        if (frame.captured)
+          tb_log::error($sformatf("admission: %s left, but it found eight frames in flight",
+                                  frame.describe()));
+        frame.may = drop_bit(DROP_ADMIT);
+        refused_count[port]++;
+        continue;
+      end
+      frame.may &= ~drop_bit(DROP_ADMIT);
+      if (overflow_low[i]) begin
+        if (frame.captured)
+          tb_log::error($sformatf("admission: %s left, but it overflowed the header records",
+                                  frame.describe()));
+        frame.may = drop_bit(DROP_LOOKUP_MISS);
+        overflow_count[port][0]++;
+        overflow_count[port][1]++;
+      end else if (overflow_high[i]) begin
+        frame.may |= drop_bit(DROP_LOOKUP_MISS);
+        overflow_count[port][1]++;
+        either_count[port]++;
+      end else if (frame.hit || !frame.key_complete) frame.may &= ~drop_bit(DROP_LOOKUP_MISS);
+    end
+  endfunction
+endclass

@@ -57,6 +57,9 @@ class tb_window_table;
   endfunction
 endclass
 
+// Byte time words of every port
+typedef bit [39:0] tb_byte_words_t[NUM_PORTS];
+
 // Outcome of a window commit
 typedef enum int {
   COMMIT_TAKEN,
@@ -425,6 +428,176 @@ class tb_model;
                       tb_time::from_latency(cfg.port[frame.ingress].ingress_latency) + modulus -
                       sfd;
     return value % modulus;
+  endfunction
+
+  // Time base registers as written, and the increment and scaled byte times that follow from them
+  bit [63:0]    incr_word = 64'h2_5A5A_5A5A;
+  bit [31:0]    incr_frac_staged = 32'h5A5A_5A5A;
+  int signed    freq_word = 0;
+  bit [39:0]    byte_word[NUM_PORTS];
+  bit [31:0]    byte_low_staged[NUM_PORTS];
+
+  // Scaled byte times of each port, each from a cycle on
+  bit [39:0]    scaled_value[NUM_PORTS][$];
+  longint       scaled_from[NUM_PORTS][$];
+
+  // Byte time passes: the cycle of each result with the words it took, the start of the last
+  // pass, and whether another waits for it
+  longint       pass_effect[$];
+  int signed    pass_freq[$];
+  tb_byte_words_t pass_bytes[$];
+  longint       pass_start = -1;
+  bit           pass_waiting = 0;
+  int           passes = 0;
+  int           passes_waited = 0;
+  longint       incr_changes = 0;
+
+  // Cycles from a PREADY to the increment it sets, and from a pass start to its result
+  localparam int INCR_DELAY = 11;
+  localparam int PASS_CYCLES = NUM_PORTS + 6;
+
+  // Headroom of the scaled byte time (2^29 of the frequency word, 488 ppm)
+  localparam longint SCALE_HEADROOM = longint'(1) << 29;
+
+  // Effective increment at 2^-40 ns: M x 2^8 + floor((M x F + 2^31) / 2^32), saturated
+  static function bit [63:0] effective_incr(bit [63:0] m, int signed f);
+    logic signed [127:0] product = $signed({64'h0, m}) * 128'(f);
+    logic signed [127:0] value = $signed({64'h0, m << 8}) + ((product + (128'sd1 <<< 31)) >>> 32);
+    if (value > 128'sh0FFF_FFFF_FFFF) return 64'h0FFF_FFFF_FFFF;
+    return 64'(value);
+  endfunction
+
+  // Scaled byte time: B + ceil(B x (F + 2^29) / 2^40), saturated
+  static function bit [39:0] scaled_byte_time(bit [39:0] b, int signed f);
+    logic signed [127:0] product = $signed({88'h0, b}) * (128'(f) + 128'(SCALE_HEADROOM));
+    logic signed [127:0] value = $signed({88'h0, b}) + ((product + (128'sd1 <<< 40) - 1) >>> 40);
+    if (value > 128'sh00FF_FFFF_FFFF) return 40'hFF_FFFF_FFFF;
+    return 40'(value);
+  endfunction
+
+  // Registers at their reset values, from the first cycle out of reset
+  function void reset_time(longint active_cycle);
+    incr_word = 64'h2_5A5A_5A5A;
+    incr_frac_staged = 32'h5A5A_5A5A;
+    freq_word = 0;
+    pass_start = -1;
+    pass_waiting = 0;
+    foreach (byte_word[p]) begin
+      byte_word[p] = 40'h51_EB85_1EB9;
+      byte_low_staged[p] = byte_word[p][31:0];
+      scaled_value[p].delete();
+      scaled_from[p].delete();
+      scaled_value[p].push_back(scaled_byte_time(byte_word[p], 0));
+      scaled_from[p].push_back(active_cycle);
+    end
+  endfunction
+
+  // A pass takes the registers of its first cycle and gives every port its result at the end
+  function void start_pass(longint cycle);
+    pass_start = cycle;
+    pass_waiting = 0;
+    passes++;
+    pass_effect.push_back(cycle + PASS_CYCLES);
+    pass_freq.push_back(freq_word);
+    pass_bytes.push_back(byte_word);
+    foreach (byte_word[p]) begin
+      scaled_value[p].push_back(scaled_byte_time(byte_word[p], freq_word));
+      scaled_from[p].push_back(cycle + PASS_CYCLES);
+    end
+  endfunction
+
+  // A waiting pass starts in the first cycle after the running one
+  function void settle_passes(longint cycle);
+    if (pass_waiting && pass_start + PASS_CYCLES <= cycle) start_pass(pass_start + PASS_CYCLES);
+  endfunction
+
+  // Set once a test reports its time base writes, so bookings follow the model's byte times
+  bit time_tracked = 0;
+
+  // A write to a time base or byte time register with its PREADY in cycle ready
+  function void time_write(bit [15:0] address, bit [31:0] data, longint ready);
+    bit needs_pass = 0;
+    int port = -1;
+    time_tracked = 1;
+    if (address >= 16'h0200 && address < 16'h0200 + 16'(NUM_PORTS) * 16'h20) begin
+      port = (address - 16'h0200) / 16'h20;
+      address = 16'h0200 + ((address - 16'h0200) % 16'h20);
+    end
+    if (pass_waiting && pass_start + PASS_CYCLES < ready) start_pass(pass_start + PASS_CYCLES);
+    case (address)
+      16'h0100: incr_frac_staged = data;
+      16'h0104: incr_word = {28'h0, data[3:0], incr_frac_staged};
+      16'h0108: begin
+        freq_word = data;
+        needs_pass = 1;
+      end
+      16'h0204: byte_low_staged[port] = data;
+      16'h0208: begin
+        byte_word[port] = {data[7:0], byte_low_staged[port]};
+        needs_pass = 1;
+      end
+      default: return;
+    endcase
+    if (address == 16'h0104 || address == 16'h0108) begin
+      time_model.set_incr(ready + INCR_DELAY, effective_incr(incr_word, freq_word), freq_word);
+      incr_changes++;
+    end
+    if (pass_waiting && pass_start + PASS_CYCLES == ready) start_pass(ready);
+    else if (needs_pass) begin
+      if (pass_start >= 0 && ready <= pass_start + PASS_CYCLES - 1) begin
+        if (!pass_waiting) passes_waited++;
+        pass_waiting = 1;
+      end else start_pass(ready);
+    end
+  endfunction
+
+  // Scaled byte time of a port in a cycle
+  function bit [39:0] scaled_at(int port, longint cycle);
+    int i = scaled_from[port].size() - 1;
+    settle_passes(cycle);
+    while (i > 0 && scaled_from[port][i] > cycle) i--;
+    return scaled_value[port][i];
+  endfunction
+
+  // Shortest scaled byte time of a port over cycles [from, to]
+  function bit [39:0] scaled_min(int port, longint from, longint to);
+    bit [39:0] shortest = scaled_at(port, from);
+    foreach (scaled_from[port][i])
+      if (scaled_from[port][i] > from && scaled_from[port][i] <= to &&
+          scaled_value[port][i] < shortest)
+        shortest = scaled_value[port][i];
+    return shortest;
+  endfunction
+
+  // Longest scaled byte time of a port over cycles [from, to]
+  function bit [39:0] scaled_max(int port, longint from, longint to);
+    bit [39:0] longest = scaled_at(port, from);
+    foreach (scaled_from[port][i])
+      if (scaled_from[port][i] > from && scaled_from[port][i] <= to &&
+          scaled_value[port][i] > longest)
+        longest = scaled_value[port][i];
+    return longest;
+  endfunction
+
+  // TIME_STATUS.UPDATE_BUSY of a cycle: an increment write in the last 11 cycles or a byte time
+  // pass that starts or runs
+  function bit update_busy(longint cycle);
+    settle_passes(cycle);
+    for (int i = 1; i < time_model.seg_cycle.size(); i++) begin
+      longint ready = time_model.change_cycle(i) - INCR_DELAY;
+      if (ready >= cycle - (INCR_DELAY - 1) && ready <= cycle) return 1;
+    end
+    foreach (pass_effect[k])
+      if (cycle >= pass_effect[k] - PASS_CYCLES && cycle < pass_effect[k]) return 1;
+    return 0;
+  endfunction
+
+  // Number of increment changes in cycles (from, to]
+  function int changes_between(longint from, longint to);
+    int count = 0;
+    for (int i = 1; i < time_model.seg_cycle.size(); i++)
+      if (time_model.change_cycle(i) > from && time_model.change_cycle(i) <= to) count++;
+    return count;
   endfunction
 
   function longint signed field64(const ref byte unsigned data[$], input int offset);

@@ -25,6 +25,9 @@ class tb_rx_mac;
   // Frames sent one beat per cycle, back to back, by tag
   bit       burst_tags[int unsigned];
 
+  // Cycles in which the first three beats of each frame were accepted, by tag
+  longint   early_beats[int unsigned][$];
+
   tb_frame  queue[$];
   tb_frame  current;
   int       beat;
@@ -166,6 +169,7 @@ class tb_rx_mac;
             if (model != null) model.rx_first(current);
           end
           holding = 0;
+          if (beat < 3) early_beats[current.tag].push_back(cycle);
           beat++;
           if (8 * beat >= current.length()) begin
             current.last_cycle = cycle;

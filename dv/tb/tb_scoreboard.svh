@@ -39,6 +39,10 @@ class tb_scoreboard;
   int        late_launches = 0;
   int        record_file = 0;
 
+  // Frames that left each port, with the cycle in which the MAC took their last beat
+  tb_frame   departed[NUM_PORTS][$];
+  longint    departed_cycle[NUM_PORTS][$];
+
   // Protected departures on the exact cycle, best-effort frames held by a window, and frames
   // checked against the windows
   int        exact_departures = 0;
@@ -80,6 +84,8 @@ class tb_scoreboard;
       late_high[p] = 0;
       be_decided_low[p] = 0;
       be_decided_high[p] = 0;
+      departed[p].delete();
+      departed_cycle[p].delete();
     end
   endfunction
 
@@ -136,6 +142,8 @@ class tb_scoreboard;
       return;
     end
     frame.captured = 1;
+    departed[port].push_back(frame);
+    departed_cycle[port].push_back(time_model.sys.cycle);
     if (loopback) begin
       int latency = int'(capture.present_cycle - frame.first_cycle);
       if (latency < loop_latency_min) loop_latency_min = latency;
@@ -258,8 +266,8 @@ class tb_scoreboard;
       if (latency < latency_min) latency_min = latency;
       if (latency > latency_max) latency_max = latency;
       latency_count++;
-      next_free_low[port] = departure + cfg.duration(port, frame.max_len);
-      next_free_high[port] = next_free_low[port];
+      next_free_low[port] = departure + booked_low(frame, frame.max_len, capture.present_cycle);
+      next_free_high[port] = departure + booked_high(frame, frame.max_len, capture.present_cycle);
       frame.booking_end = next_free_high[port];
       frame.booked = 1;
       return;
@@ -322,8 +330,8 @@ class tb_scoreboard;
       // passed
       if (tb_time::floor_bt(prior) >= tb_time::floor_bt(start_high)) late_allowed[port]++;
       if (tb_time::floor_bt(launch) > start_high) start_high = tb_time::floor_bt(launch);
-      next_free_low[port] = start_low + cfg.duration(port, frame.length());
-      next_free_high[port] = start_high + cfg.duration(port, frame.length());
+      next_free_low[port] = start_low + booked_low(frame, frame.length(), capture.present_cycle);
+      next_free_high[port] = start_high + booked_high(frame, frame.length(), capture.present_cycle);
       frame.booking_end = next_free_high[port];
       frame.booked = 1;
       return;
@@ -349,8 +357,8 @@ class tb_scoreboard;
       start_low = launch;
       start_high = launch;
     end
-    next_free_low[port] = start_low + cfg.duration(port, frame.length());
-    next_free_high[port] = start_high + cfg.duration(port, frame.length());
+    next_free_low[port] = start_low + booked_low(frame, frame.length(), capture.present_cycle);
+    next_free_high[port] = start_high + booked_high(frame, frame.length(), capture.present_cycle);
     frame.booking_end = next_free_high[port];
       frame.booked = 1;
   endfunction
@@ -457,6 +465,20 @@ class tb_scoreboard;
       tb_log::error($sformatf("tx%0d: best-effort %s on the wire from %s to %s meets the window %s to %s",
                               frame.egress, frame.describe(), tb_time::show(capture.present_lt),
                               tb_time::show(finish), tb_time::show(a), tb_time::show(b)));
+  endfunction
+
+  // Shortest and longest booking of a frame whose request is taken between its first RX beat
+  // and its launch, with the scaled byte times in effect over that span
+  function tb_time_t booked_low(tb_frame frame, int length, longint launch_cycle);
+    if (!model.time_tracked) return cfg.duration(frame.egress, length);
+    return tb_time_t'(length + cfg.port[frame.egress].overhead) *
+        tb_time_t'(model.scaled_min(frame.egress, frame.first_cycle, launch_cycle));
+  endfunction
+
+  function tb_time_t booked_high(tb_frame frame, int length, longint launch_cycle);
+    if (!model.time_tracked) return cfg.duration(frame.egress, length);
+    return tb_time_t'(length + cfg.port[frame.egress].overhead) *
+        tb_time_t'(model.scaled_max(frame.egress, frame.first_cycle, launch_cycle));
   endfunction
 
   // A follower presents beat n no earlier than the first cycle whose LT reaches launch + 8n byte

@@ -45,6 +45,7 @@ class tb_tests;
       default: begin
         bit found;
         run_traffic(name, found);
+        if (!found) run_cover(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
@@ -464,7 +465,7 @@ class tb_tests;
       check_reg(base, 32'h0000_1401, $sformatf("PORT_CTRL(%0d)", p));
       check_reg(base + 16'h04, 32'hEB85_1EB9, $sformatf("PORT_BYTE_TIME_LO(%0d)", p));
       check_reg(base + 16'h08, 32'h0000_0051, $sformatf("PORT_BYTE_TIME_HI(%0d)", p));
-      check_reg(base + 16'h14, 32'hEB85_1EB9, $sformatf("PORT_SCALED_LO(%0d)", p));
+      check_reg(base + 16'h14, 32'hF5C2_8F5D, $sformatf("PORT_SCALED_LO(%0d)", p));
       check_reg(base + 16'h18, 32'h0000_0051, $sformatf("PORT_SCALED_HI(%0d)", p));
     end
     check_reg(16'h0800, NUM_CELLS, "FREE_CELLS");
@@ -555,6 +556,7 @@ class tb_tests;
   endtask
 
   `include "tb_tests_traffic.svh"
+  `include "tb_tests_cover.svh"
   `include "tb_tests_windows.svh"
 
   `include "tb_tests_targets.svh"

@@ -3,133 +3,150 @@
   // One LSB of the correctionField (2^-16 ns) in model time units
   localparam tb_time_t CORRECTION_LSB = tb_time_t'(1) << (TB_TIME_FRAC - CORR_FRAC_W);
 
-  // Frequency words of the sweep: 0, +200, -200, +100 and -100 ppm
-  localparam int signed FREQ_200_PPM = 219_902_326;
-  localparam int signed FREQ_100_PPM = 109_951_163;
+  // Register offsets of the time base and of port byte times
+  localparam bit [15:0] TIME_INCR_FRAC_ADDRESS = 16'h0100;
+  localparam bit [15:0] TIME_INCR_NS_ADDRESS = 16'h0104;
+  localparam bit [15:0] TIME_FREQ_ADDRESS = 16'h0108;
+  localparam bit [15:0] TIME_STATUS_ADDRESS = 16'h010C;
+  localparam bit [15:0] TIME_INCR_EFF_ADDRESS = 16'h0110;
 
-  // LT samples taken while the increment changes
-  bit       lt_sampling;
-  longint   lt_sample_cycle[$];
-  ts_t      lt_sample[$];
+  function bit [15:0] port_address(int port, bit [15:0] offset);
+    return 16'h0200 + 16'(port) * 16'h0020 + offset;
+  endfunction
 
-  task sample_lt();
-    lt_sample_cycle.delete();
-    lt_sample.delete();
-    while (lt_sampling) begin
+  // Frequency word of a whole number of ppm, +200 ppm being 219,902,326
+  function int signed ppm_word(int ppm);
+    longint scaled = longint'(ppm) * (longint'(1) << 40);
+    return int'((scaled + ((ppm < 0) ? -500_000 : 500_000)) / 1_000_000);
+  endfunction
+
+  // Write a time base or byte time register, and give the model its PREADY
+  int write_lag = 2;
+
+  task time_write(bit [15:0] address, bit [31:0] data);
+    longint called = env.sys.cycle;
+    env.apb.write(address, data);
+    write_lag = int'(env.apb.ready_cycle - called);
+    env.model.time_write(address, data, env.apb.ready_cycle);
+  endtask
+
+  task write_byte_time(int port, bit [39:0] value);
+    time_write(port_address(port, 16'h04), value[31:0]);
+    time_write(port_address(port, 16'h08), {24'h0, value[39:32]});
+  endtask
+
+  // Keep the configuration that the scoreboard books with equal to the scaled byte times in
+  // effect, and start a waiting byte time pass when its cycle comes
+  task follow_passes();
+    int next = 0;
+    forever begin
       @(posedge env.sys.clk);
-      lt_sample_cycle.push_back(env.sys.cycle);
-      lt_sample.push_back(env.sys.mac_lt);
+      env.model.settle_passes(env.sys.cycle);
+      while (next < env.model.pass_effect.size() && env.model.pass_effect[next] <= env.sys.cycle) begin
+        env.cfg.freq_word = env.model.pass_freq[next];
+        foreach (env.cfg.port[p]) env.cfg.port[p].byte_time = env.model.pass_bytes[next][p];
+        next++;
+      end
     end
   endtask
 
-  // Write the frequency word while the ports are idle, then find the cycle from which LT grows
-  // by the new increment. The specification bounds that cycle but does not fix it, so the
-  // exported LT tells the model where it lies.
-  task set_frequency(int signed value);
-    tb_time_t old_incr = env.time_model.period();
-    tb_time_t new_incr;
-    longint switch_cycle = -1;
-
-    env.time_model.check_lt = 0;
-    lt_sampling = 1;
-    fork
-      sample_lt();
-    join_none
-    env.regs.write_frequency(value);
-    new_incr = tb_time_t'(env.cfg.effective_incr());
-    repeat (24) @(posedge env.sys.clk);
-    lt_sampling = 0;
-    @(posedge env.sys.clk);
-
-    // Find the first switch cycle that explains every sample
-    if (new_incr != old_incr)
-      for (longint s = lt_sample_cycle[0] - 1; s <= lt_sample_cycle[$]; s++) begin
-        bit fits = 1;
-        foreach (lt_sample[i]) begin
-          longint c = lt_sample_cycle[i];
-          tb_time_t predicted = (c <= s) ? env.time_model.lt(c) :
-              env.time_model.lt(s) + tb_time_t'(c - s) * new_incr;
-          if (tb_time::to_ts(predicted) != lt_sample[i]) begin
-            fits = 0;
-            break;
-          end
-        end
-        if (fits) begin
-          switch_cycle = s;
-          break;
-        end
-      end
-    if (new_incr != old_incr) begin
-      if (switch_cycle < 0) begin
-        tb_log::error($sformatf("time_base: LT never took the increment of frequency word %0d",
-                                value));
-        switch_cycle = lt_sample_cycle[$];
-      end
-
-      // Every job ends within 13 x (N + 2) + 2 cycles of the write, and LT takes the increment
-      // within seven cycles of its result
-      if (switch_cycle > env.regs.frequency_ready_cycle + 13 * (NUM_PORTS + 2) + 9)
-        tb_log::error($sformatf("time_base: LT took the new increment %0d cycles after the TIME_FREQ write",
-                                switch_cycle - env.regs.frequency_ready_cycle));
-      env.time_model.set_incr(switch_cycle, new_incr);
+  // Effective increment and scaled byte times against the model, once every change is through
+  task check_time_registers();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [63:0] incr;
+    repeat (2 * tb_model::PASS_CYCLES + tb_model::INCR_DELAY) @(posedge env.sys.clk);
+    incr = env.time_model.incr_at(env.sys.cycle);
+    env.apb.read(TIME_INCR_EFF_ADDRESS, low);
+    env.apb.read(TIME_INCR_EFF_ADDRESS + 16'h4, high);
+    if ({high[11:0], low} != incr[43:0])
+      tb_log::error($sformatf("time_base: TIME_INCR_EFF %03h_%08h, expected %011h", high[11:0], low,
+                              incr[43:0]));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [39:0] scaled = env.model.scaled_at(p, env.sys.cycle);
+      env.apb.read(port_address(p, 16'h14), low);
+      env.apb.read(port_address(p, 16'h18), high);
+      if ({high[7:0], low} != scaled)
+        tb_log::error($sformatf("time_base: PORT_SCALED(%0d) %02h_%08h, expected %010h", p,
+                                high[7:0], low, scaled));
     end
-    env.time_model.check_lt = 1;
-
-    // The MAC line clocks follow the block's reference
-    foreach (env.rx[p]) begin
-      env.rx[p].byte_time = env.cfg.scaled_byte_time(p);
-      env.tx[p].byte_time = env.cfg.scaled_byte_time(p);
-    end
-    env.regs.check_time_results();
-    tb_log::info($sformatf("frequency word %0d (%.1f ppm): increment %0h from cycle %0d, %0d cycles after the write",
-                           value, real'(value) / 1_099_511.627776, new_incr, switch_cycle,
-                           switch_cycle - env.regs.frequency_ready_cycle));
   endtask
 
-  // Queue frames on a port from a start time at a load in per cent; return the end of the last
-  function tb_time_t queue_at_load(int port, ref tb_frame choices[$], input tb_time_t start,
-                                   input tb_time_t stop, input int load_percent);
-    tb_time_t at = start;
-    tb_time_t byte_time = env.cfg.scaled_byte_time(port);
-    while (at < stop) begin
-      tb_frame frame = choices[$urandom_range(choices.size() - 1)].copy();
-      env.send(port, frame, at);
-      at += tb_time_t'(frame.length() + 20) * byte_time * 100 / tb_time_t'(load_percent);
-    end
-    return at;
-  endfunction
+  // Read TIME_STATUS until the update is done, each read against the model
+  int status_reads = 0;
 
-  // Offered load of the frames of one port sent since a given index, in per cent
-  function real measured_load(int port, int first_index);
-    tb_time_t busy = 0;
-    tb_time_t first = 0;
-    tb_time_t last = 0;
-    bit any = 0;
-    for (int i = first_index; i < env.model.frames.size(); i++) begin
-      tb_frame frame = env.model.frames[i];
-      if (frame.ingress != port || !frame.done) continue;
-      if (!any) first = frame.arrival_lt;
-      any = 1;
-      busy += tb_time_t'(frame.length() + 20) * env.cfg.scaled_byte_time(port);
-      last = frame.arrival_lt + tb_time_t'(frame.length() + 20) * env.cfg.scaled_byte_time(port);
-    end
-    if (!any || last <= first) return 0.0;
-    return 100.0 * real'(busy >> 16) / real'((last - first) >> 16);
-  endfunction
+  task poll_update_busy();
+    bit [31:0] status;
+    do begin
+      env.apb.read(TIME_STATUS_ADDRESS, status);
+      status_reads++;
+      if (status[0] != env.model.update_busy(env.apb.ready_cycle - 1))
+        tb_log::error($sformatf("time_base: TIME_STATUS.UPDATE_BUSY %0d in the read with PREADY in cycle %0d, expected %0d",
+                                status[0], env.apb.ready_cycle, !status[0]));
+    end while (status[0] && status_reads < 100_000);
+  endtask
 
-  // Correction accuracy: every event message at 95 % load on all ports, frequency word swept
+  // Cut-through event frames in the order of their send times, for aiming writes at launches
+  tb_frame  aim_frames[$];
+  int       aim_next = 0;
+
+  // Wait a number of cycles, then up to a number more until a write can be aimed so that its
+  // increment takes effect in the launch cycle of a cut-through event frame that has just started
+  task wait_or_aim(int cycles, int more);
+    repeat (cycles) @(posedge env.sys.clk);
+    for (int c = 0; c < more; c++) begin
+      @(posedge env.sys.clk);
+      while (aim_next < aim_frames.size() && aim_frames[aim_next].started &&
+             aim_frames[aim_next].first_cycle < env.sys.cycle - 4)
+        aim_next++;
+      for (int i = aim_next; i < aim_frames.size() && i < aim_next + 2 * NUM_PORTS; i++) begin
+        tb_frame frame = aim_frames[i];
+        longint launch;
+        longint write_at;
+        if (!frame.started || frame.first_cycle < env.sys.cycle - 4) continue;
+        launch = env.model.departure_cycle(frame);
+        write_at = launch - tb_model::INCR_DELAY - write_lag;
+        if (write_at <= env.sys.cycle) continue;
+        while (env.sys.cycle < write_at) @(posedge env.sys.clk);
+        return;
+      end
+    end
+  endtask
+
+  // Correction accuracy: every event message at 95 % load on all ports while the frequency word
+  // sweeps the whole range and the increment and byte times change under the traffic
   task correction();
-    int signed sweep[5] = '{0, FREQ_200_PPM, -FREQ_200_PPM, FREQ_100_PPM, -FREQ_100_PPM};
-    int step_ns = 12_000;
+    int traffic_ns = 24_000;
+    int step_cycles;
     int load_percent = 95;
+    int signed sweep[$];
     tb_frame choices[NUM_PORTS][$];
     tb_frame events[$];
     tb_frame stream[$];
-    tb_time_t worst = 0;
+    bit [39:0] mac_byte_time = 40'h51_EB85_1EB9;
+    bit [39:0] long_byte_time;
+    tb_time_t start;
+    tb_time_t stop;
+    tb_time_t worst;
     int messages = 0;
+    int spanning = 0;
+    int at_change = 0;
+    int double_writes = 0;
+    int busy_events = 0;
+    int short_slots = 0;
+    int slots = 0;
+    int event_frames = 0;
+    tb_time_t spare = '1;
+    int chained = 0;
+    int overlaps = 0;
+    int chained_at_rise = 0;
+    longint rise_cycle = -1;
     real lowest_load = 100.0;
+    int first_index;
+    longint change_cycles[longint];
+    int changes_file;
 
-    void'($value$plusargs("STEP_NS=%d", step_ns));
+    void'($value$plusargs("TRAFFIC_NS=%d", traffic_ns));
     setup();
 
     // Event messages of every type and tag count, and stream frames
@@ -167,51 +184,177 @@
         foreach (stream[i]) choices[p].push_back(stream[i]);
     end
 
-    foreach (sweep[step]) begin
-      int first_index = env.model.frames.size();
-      int corrections_before = env.scoreboard.corrections;
-      tb_time_t start;
-      tb_time_t stop;
-      real step_load = 100.0;
-
-      // Change the frequency word with the ports idle
-      if (step != 0 || sweep[step] != 0) set_frequency(sweep[step]);
-      env.scoreboard.correction_error_max = 0;
-
-      // Every port at the load, with its own phase
-      start = env.time_model.lt(env.sys.cycle + 40);
-      stop = start + tb_time_t'(step_ns) * TB_NS;
-      for (int p = 0; p < NUM_PORTS; p++)
-        void'(queue_at_load(p, choices[p], start + tb_time_t'($urandom_range(400)) * TB_NS, stop,
-                            load_percent));
-      report_progress($sformatf("correction step %0d queued", step));
-      env.drain(1500);
-
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        real load = measured_load(p, first_index);
-        if (load < step_load) step_load = load;
-      end
-      if (step_load < lowest_load) lowest_load = step_load;
-      if (tb_time_t'(env.scoreboard.correction_error_max) > worst)
-        worst = tb_time_t'(env.scoreboard.correction_error_max);
-      messages += env.scoreboard.corrections - corrections_before;
-      tb_log::info($sformatf(
-          "correction step %0d: frequency word %0d, %0d event messages, largest error %.4f LSB, lowest port load %.1f %%",
-          step, sweep[step], env.scoreboard.corrections - corrections_before,
-          real'(env.scoreboard.correction_error_max) / real'(CORRECTION_LSB), step_load));
+    // Follow the time base registers once the byte time passes of the setup are over
+    repeat (100) @(posedge env.sys.clk);
+    env.model.reset_time(env.time_model.active_cycle);
+    foreach (env.tx[p]) begin
+      env.tx[p].model = env.model;
+      env.tx[p].byte_time = mac_byte_time;
     end
+    fork
+      follow_passes();
+    join_none
+
+    // Byte times long by 100 ppm while the ports are idle, lowered again under traffic. The RX MACs
+    // send at the slowest line rate of the sweep.
+    long_byte_time = mac_byte_time + 40'((longint'(mac_byte_time) * 100 + 999_999) / 1_000_000);
+    for (int p = 0; p < NUM_PORTS; p++) write_byte_time(p, long_byte_time);
+    foreach (env.rx[p])
+      env.rx[p].byte_time = mac_byte_time + 40'((longint'(mac_byte_time) * 200 + 999_999) / 1_000_000);
+    repeat (2 * tb_model::PASS_CYCLES) @(posedge env.sys.clk);
+
+    // Up to +200 ppm, down to -200 ppm in steps of 20 ppm, one jump back up and down to zero. The
+    // whole range lies within the band of 2^29 that keeps every booking as long as its frame.
+    for (int ppm = 20; ppm <= 200; ppm += 20) sweep.push_back(ppm_word(ppm));
+    for (int ppm = 180; ppm >= -200; ppm -= 20) sweep.push_back(ppm_word(ppm));
+    sweep.push_back(ppm_word(200));
+    for (int ppm = 180; ppm >= 0; ppm -= 20) sweep.push_back(ppm_word(ppm));
+    if (longint'(ppm_word(200)) - longint'(ppm_word(-200)) > tb_model::SCALE_HEADROOM)
+      tb_log::error("correction: the sweep leaves the band of the scaled byte time headroom");
+
+    // Traffic for the whole sweep, every port at the load with its own phase
+    first_index = env.model.frames.size();
+    start = env.time_model.lt(env.sys.cycle + 40);
+    stop = start + tb_time_t'(traffic_ns) * TB_NS;
+    step_cycles = int'(tb_time_t'(traffic_ns - 400) * TB_NS / env.time_model.period()) /
+                  (sweep.size() + 1);
+    for (int p = 0; p < NUM_PORTS; p++)
+      void'(queue_at_load(p, choices[p], start + tb_time_t'($urandom_range(400)) * TB_NS, stop,
+                          load_percent));
+    for (int i = first_index; i < env.model.frames.size(); i++) begin
+      tb_frame frame = env.model.frames[i];
+      if (frame.da_index == 1 && frame.ptp_type >= 1 && frame.ptp_type <= 4) aim_frames.push_back(frame);
+    end
+    aim_frames.sort with (item.start_at);
+    report_progress($sformatf("correction traffic queued, %0d frequency steps", sweep.size()));
+    env.wait_cycle(env.time_model.first_cycle_reaching(start, env.sys.cycle) + step_cycles / 2);
+
+    // Sweep under traffic. Some steps write twice within the increment pipeline and the byte time
+    // pass, and some also change the nominal increment or lower byte times.
+    foreach (sweep[step]) begin
+      wait_or_aim(step_cycles / 2, $urandom_range(step_cycles / 2));
+      if (step % 3 == 1) begin
+        time_write(TIME_FREQ_ADDRESS, (sweep[step] + sweep[(step == 0) ? 0 : step - 1]) / 2);
+        repeat ($urandom_range(1, 8)) @(posedge env.sys.clk);
+        double_writes++;
+      end
+      if (step > 0 && sweep[step] > sweep[step-1] + ppm_word(300)) rise_cycle = env.sys.cycle;
+      time_write(TIME_FREQ_ADDRESS, sweep[step]);
+      case (step)
+        6: begin
+          time_write(TIME_INCR_FRAC_ADDRESS, 32'h5A5A_5A5B);
+          time_write(TIME_INCR_NS_ADDRESS, 32'h2);
+        end
+        12: for (int p = 0; p < NUM_PORTS; p += 2) write_byte_time(p, mac_byte_time);
+        22: begin
+          time_write(TIME_INCR_FRAC_ADDRESS, 32'h5A5A_5A5A);
+          time_write(TIME_INCR_NS_ADDRESS, 32'h2);
+        end
+        28: for (int p = 1; p < NUM_PORTS; p += 2) write_byte_time(p, mac_byte_time);
+        default: ;
+      endcase
+      if (step % 4 == 2) poll_update_busy();
+      if (step == sweep.size() / 2) check_time_registers();
+      report_progress($sformatf("frequency step %0d of %0d, %0d ppm", step + 1, sweep.size(),
+                                int'(real'(sweep[step]) / 1_099_511.627776)));
+    end
+    env.wait_cycle(env.time_model.first_cycle_reaching(stop, env.sys.cycle));
+    env.drain(1500);
+    check_time_registers();
+
+    // Every event message that left, against the changes of the increment, which the offline
+    // check also reads
+    changes_file = $fopen({env.run_dir, "/time_changes.txt"}, "w");
+    for (int i = 1; i < env.time_model.seg_cycle.size(); i++) begin
+      longint cycle = env.time_model.change_cycle(i);
+      tb_time_t at = env.time_model.lt(cycle);
+      change_cycles[cycle] = i;
+      if (changes_file != 0)
+        $fwrite(changes_file, "change cycle=%0d lt_ns=%0d lt_frac=%0d\n", cycle, at >> TB_TIME_FRAC,
+                (at >> (TB_TIME_FRAC - 32)) & 64'hFFFF_FFFF);
+    end
+    if (changes_file != 0) $fclose(changes_file);
+    for (int i = first_index; i < env.model.frames.size(); i++) begin
+      tb_frame frame = env.model.frames[i];
+      if (!frame.ptp_event || !frame.captured) continue;
+      messages++;
+      if (env.model.changes_between(frame.first_cycle, frame.tx_accept_cycle) > 0) spanning++;
+      if (change_cycles.exists(frame.tx_accept_cycle)) at_change++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      real load = measured_load(p, first_index);
+      if (load < lowest_load) lowest_load = load;
+      busy_events += env.tx[p].busy_events;
+      short_slots += env.tx[p].short_slots;
+      slots += env.tx[p].slots_checked;
+      chained += env.tx[p].chained_starts;
+      overlaps += env.tx[p].overlaps;
+      event_frames += env.tx[p].events;
+      if (env.tx[p].slot_spare_min < spare) spare = env.tx[p].slot_spare_min;
+      foreach (env.tx[p].chained_cycle[i])
+        if (env.tx[p].chained_cycle[i] >= rise_cycle + tb_model::INCR_DELAY &&
+            env.tx[p].chained_cycle[i] < rise_cycle + 2000)
+          chained_at_rise++;
+    end
+    worst = tb_time_t'(env.scoreboard.correction_error_max);
+    tb_log::info($sformatf(
+        "correction: %0d increment changes, %0d double writes, %0d byte time passes of which %0d waited for another, %0d back-to-back starts of which %0d after the rise",
+        env.model.incr_changes, double_writes, env.model.passes, env.model.passes_waited, chained,
+        chained_at_rise));
+    tb_log::info($sformatf("correction: %0d reads of TIME_STATUS.UPDATE_BUSY checked", status_reads));
+    tb_log::info($sformatf(
+        "correction: %0d slots checked against the wire, %0d short, smallest spare %s, %0d frames presented on a busy wire, %0d of %0d event frames met a busy MAC",
+        slots, short_slots, tb_time::show(spare), overlaps, busy_events, event_frames));
 
     // The requirement: within one LSB of 2^-16 ns of the model, at 95 % load on every port
-    $display("FIGURE correction_accuracy_lsb=%.6f target=1 error_units=%0d lsb_units=%0d messages=%0d lowest_load_percent=%.1f",
-             real'(worst) / real'(CORRECTION_LSB), worst, CORRECTION_LSB, messages, lowest_load);
+    $display("FIGURE correction_accuracy_lsb=%.6f target=1 error_units=%0d lsb_units=%0d messages=%0d spanning=%0d at_change=%0d lowest_load_percent=%.1f",
+             real'(worst) / real'(CORRECTION_LSB), worst, CORRECTION_LSB, messages, spanning,
+             at_change, lowest_load);
     if (worst > CORRECTION_LSB)
       tb_log::error($sformatf("correction accuracy %.4f LSB of 2^-16 ns, the target is 1 LSB",
                               real'(worst) / real'(CORRECTION_LSB)));
-    if (messages == 0) tb_log::error("no event message left the block");
+    if (messages == 0 || env.scoreboard.corrections == 0) tb_log::error("no event message was checked");
+    if (spanning == 0) tb_log::error("no residence time spans a change of the increment");
+    if (at_change == 0) tb_log::error("no event message launched in the cycle of a change");
+    if (slots == 0) tb_log::error("no booked slot was checked against the wire");
+    if (chained_at_rise == 0) tb_log::error("no back-to-back start followed the rise of the frequency word");
+    if (busy_events != 0)
+      tb_log::error($sformatf("%0d event frames met a busy MAC", busy_events));
     if (lowest_load < real'(load_percent) - 1.0)
       tb_log::error($sformatf("a port reached only %.1f %% load, the test asks for %0d %%",
                               lowest_load, load_percent));
   endtask
+
+  // Queue frames on a port from a start time at a load in per cent; return the end of the last
+  function tb_time_t queue_at_load(int port, ref tb_frame choices[$], input tb_time_t start,
+                                   input tb_time_t stop, input int load_percent);
+    tb_time_t at = start;
+    tb_time_t byte_time = env.cfg.scaled_byte_time(port);
+    while (at < stop) begin
+      tb_frame frame = choices[$urandom_range(choices.size() - 1)].copy();
+      env.send(port, frame, at);
+      at += tb_time_t'(frame.length() + 20) * byte_time * 100 / tb_time_t'(load_percent);
+    end
+    return at;
+  endfunction
+
+  // Offered load of the frames of one port sent since a given index, in per cent
+  function real measured_load(int port, int first_index);
+    tb_time_t busy = 0;
+    tb_time_t first = 0;
+    tb_time_t last = 0;
+    bit any = 0;
+    for (int i = first_index; i < env.model.frames.size(); i++) begin
+      tb_frame frame = env.model.frames[i];
+      if (frame.ingress != port || !frame.done) continue;
+      if (!any) first = frame.arrival_lt;
+      any = 1;
+      busy += tb_time_t'(frame.length() + 20) * env.cfg.scaled_byte_time(port);
+      last = frame.arrival_lt + tb_time_t'(frame.length() + 20) * env.cfg.scaled_byte_time(port);
+    end
+    if (!any || last <= first) return 0.0;
+    return 100.0 * real'(busy >> 16) / real'((last - first) >> 16);
+  endfunction
 
   // Latency variation: a protected cut-through flow while best-effort load on the other ports
   // goes from 0 to 100 %. The best-effort frames go to other egress ports, because the

@@ -9,6 +9,8 @@
       "runts": runts();
       "resets": resets();
       "ct_second_tap": ct_second_tap();
+      "admit_fill": admit_fill();
+      "tx_stall_long": tx_stall_long();
       default: found = 0;
     endcase
   endtask
@@ -64,24 +66,26 @@
 
   // One TX MAC stops taking beats for 100 us while every port carries traffic
   task tx_stall();
-    int stalled = 2;
+    longint stall_length = longint'((tb_time_t'(100_000) * TB_NS + env.time_model.period() - 1) /
+                                    env.time_model.period());
+    run_stall(stall_length, 2);
+  endtask
+
+  // Stall one TX MAC for a number of cycles, starting after a fifth of the stall's length of
+  // traffic, and check every frame to it against the replay of its queues
+  task run_stall(longint stall_length, int stalled);
     int feeder = stalled - 1;
     int after = (stalled + 1) % NUM_PORTS;
     int load[NUM_PORTS];
     tb_frame near[$];
     tb_frame far[$];
     tb_frame sent_to_stalled[$];
-    tb_frame unmarked[$];
-    int queue_entries[2] = '{32, 32};
-    int bookings = 133;
-    int queued[2] = '{0, 0};
-    int must_drop;
+    tb_queue_replay queues = new();
     int settled = 0;
     longint last_late = 0;
     int dropped[2] = '{0, 0};
     int arrived[2] = '{0, 0};
-    longint stall_length = longint'((tb_time_t'(100_000) * TB_NS + env.time_model.period() - 1) /
-                                    env.time_model.period());
+    longint counted;
     longint stall_from;
     longint traffic_end;
     longint drops_until;
@@ -100,14 +104,13 @@
       foreach (far[i]) stall_flow(p, far[i], (p == feeder) ? after : (p + 1) % NUM_PORTS);
     end
 
-    // Schedule the stall 40 us into the traffic. Frames to the stalled port may drop from just
-    // before it until its queues have drained, taken as 80 us after it, except the first frames
-    // of each class, which fit the tail queue.
+    // Schedule the stall and allow queue drops on the stalled port until the replay decides them
     stall_from = env.sys.cycle + stall_length * 2 / 5;
     drops_until = stall_from + stall_length * 9 / 5;
     traffic_end = stall_from + stall_length * 11 / 5;
     env.tx[stalled].stall(stall_from, stall_length);
     env.scoreboard.late_ok[stalled] = 1;
+    env.model.queue_full_ok[stalled] = 1;
     tb_log::info($sformatf("tx_stall: port %0d stalls in cycles %0d to %0d, fed by port %0d",
                            stalled, stall_from, stall_from + stall_length, feeder));
     fork
@@ -123,46 +126,48 @@
           if (p == feeder) frame = $urandom_range(1) ? pick_from(far) : pick_from(near);
           else frame = $urandom_range(1) ? pick_from(near) : pick_from(far);
           env.send(p, frame);
-          if (p == feeder && frame.da_index == 0) begin
-            sent_to_stalled.push_back(frame);
-            unmarked.push_back(frame);
-          end
+          if (p == feeder && frame.da_index == 0) sent_to_stalled.push_back(frame);
         end
-      while (unmarked.size() != 0 && unmarked[0].started) begin
-        tb_frame frame = unmarked.pop_front();
-        if (frame.first_cycle >= stall_from - 4000 && frame.first_cycle < drops_until) begin
-          if (queued[frame.protect] < queue_entries[frame.protect]) queued[frame.protect]++;
-          else frame.may |= drop_bit(DROP_QUEUE_FULL);
-        end
-      end
       if (env.sys.cycle % 20000 == 0) report_progress("tx_stall");
     end
     report_progress("tx_stall traffic ended");
     env.drain(4000, 1_000_000);
 
-    // A stalled port holds at most 133 bookings (departure queue, launcher and the frame leaving)
-    // and 32 waiting requests of each class, so the other frames that reach it during the stall
-    // must drop
+    // Replay the queues of the stalled port from its arrivals and departures
+    if ($test$plusargs("TRACE_QUEUES")) queues.trace_from = stall_from;
+    queues.predict(env.model, env.scoreboard, stalled);
+    foreach (sent_to_stalled[i])
+      if (sent_to_stalled[i].done && !sent_to_stalled[i].aborted && !sent_to_stalled[i].captured)
+        dropped[sent_to_stalled[i].protect]++;
+    for (int protect = 0; protect < 2; protect++)
+      tb_log::info($sformatf("tx_stall: %0d %s frames to port %0d, %0d dropped, replay predicts %0d to %0d",
+                             queues.offered[protect], protect ? "protected" : "best-effort", stalled,
+                             dropped[protect], queues.dropped_low[protect],
+                             queues.dropped_high[protect]));
+    tb_log::info($sformatf("tx_stall: the replay holds at most %0d bookings, %0d best-effort and %0d protected requests",
+                           queues.peak_held, queues.peak_queued[0], queues.peak_queued[1]));
     foreach (sent_to_stalled[i]) begin
       tb_frame frame = sent_to_stalled[i];
-      if (!frame.done || frame.aborted) continue;
-      if (!frame.captured) dropped[frame.protect]++;
-      if (frame.last_cycle >= stall_from && frame.last_cycle + 200 < stall_from + stall_length)
+      if (frame.done && !frame.aborted && frame.last_cycle >= stall_from &&
+          frame.last_cycle < stall_from + stall_length)
         arrived[frame.protect]++;
+      if (frame.done && !frame.aborted && !frame.captured)
+        tb_log::info($sformatf("tx_stall: %s dropped, last beat %0d cycles after the stall began",
+                               frame.describe(), frame.last_cycle - stall_from));
     end
-    for (int protect = 0; protect < 2; protect++)
-      tb_log::info($sformatf("tx_stall: %s frames to port %0d: %0d reached it during the stall, %0d dropped",
-                             protect ? "protected" : "best-effort", stalled, arrived[protect],
-                             dropped[protect]));
-    must_drop = arrived[0] + arrived[1] - queue_entries[0] - queue_entries[1] - bookings;
-    if (dropped[0] + dropped[1] < must_drop)
-      tb_log::error($sformatf("tx_stall: %0d frames to the stalled port dropped, at least %0d must be",
-                              dropped[0] + dropped[1], must_drop));
-    for (int protect = 0; protect < 2; protect++)
-      if (dropped[protect] < arrived[protect] - queue_entries[protect] - bookings)
-        tb_log::error($sformatf("tx_stall: %0d %s frames to the stalled port dropped, at least %0d must be",
-                                dropped[protect], protect ? "protected" : "best-effort",
-                                arrived[protect] - queue_entries[protect] - bookings));
+    tb_log::info($sformatf("tx_stall: %0d best-effort and %0d protected frames to port %0d ended during the stall",
+                           arrived[0], arrived[1], stalled));
+    env.regs.read_counter(stalled, COUNT_QUEUE_FULL_DROP, counted);
+    tb_log::info($sformatf("tx_stall: QUEUE_FULL_DROP of port %0d is %0d, replay predicts %0d to %0d",
+                           stalled, counted, queues.dropped_low[0] + queues.dropped_low[1],
+                           queues.dropped_high[0] + queues.dropped_high[1]));
+    if (counted < queues.dropped_low[0] + queues.dropped_low[1] ||
+        counted > queues.dropped_high[0] + queues.dropped_high[1])
+      tb_log::error($sformatf("tx_stall: QUEUE_FULL_DROP of port %0d is %0d, expected %0d to %0d",
+                              stalled, counted, queues.dropped_low[0] + queues.dropped_low[1],
+                              queues.dropped_high[0] + queues.dropped_high[1]));
+    if (queues.dropped_low[0] + queues.dropped_low[1] == 0)
+      tb_log::error("tx_stall: the replay predicts no drop, so the stall never filled the queues");
 
     // Once its queues have drained the port is on time again, so every frame that arrives after
     // that leaves, and none of them late
@@ -280,6 +285,9 @@
                               frames_per_port * NUM_PORTS));
   endtask
 
+  // Cycles that a frame with a complete key stays in flight after its last beat
+  int      admission_hold = 8 * NUM_PORTS + 8;
+
   // Bursts of runts at one beat per cycle between good frames on every port
   tb_frame runt_templates[$];
   int      runts_sent[NUM_PORTS];
@@ -288,7 +296,12 @@
   task runts();
     int rounds = 12;
     longint admitted_before[3];
+    tb_admission admission = new(env.model, env.rx);
+    tb_counts counts = new();
     setup();
+    fork
+      open_outcomes(drop_bit(DROP_ADMIT) | drop_bit(DROP_LOOKUP_MISS));
+    join_none
     foreach (sizes[s])
       if (sizes[s] <= 1518) begin
         runt_templates.push_back(env.catalog.get(0, 0, sizes[s], 0));
@@ -320,11 +333,6 @@
     while (runt_ports_done < 3) @(posedge env.sys.clk);
     report_progress("long runt bursts sent");
 
-    // A runt with a complete key may become an overflow frame in a burst, which the model does not
-    // follow, so allow it a lookup miss and count the drops per port below
-    foreach (env.model.frames[i])
-      if (env.model.frames[i].length() < MIN_FRAME_BYTES && env.model.frames[i].key_complete)
-        env.model.frames[i].may |= drop_bit(DROP_LOOKUP_MISS);
     env.drain();
     for (int p = 0; p < 3; p++) begin
       longint admit;
@@ -332,6 +340,10 @@
       if (admit == admitted_before[p])
         tb_log::error($sformatf("runts: 30 runts back to back on port %0d met no full admission", p));
     end
+
+    // Decide every frame by the replay of admission and the header records
+    admission.predict();
+    counts.collect(env.model, env.scoreboard);
 
     // Every good frame out, every runt dropped
     foreach (env.model.frames[i]) begin
@@ -342,19 +354,23 @@
         tb_log::error($sformatf("runts: runt %s was forwarded", frame.describe()));
     end
 
-    // Every runt in exactly one drop counter of its port
+    // Every runt in the drop counter that the replay gives it
     for (int p = 0; p < NUM_PORTS; p++) begin
-      longint miss;
-      longint runt;
-      longint admit;
-      env.regs.read_counter(p, 3, miss);
-      env.regs.read_counter(p, 11, runt);
-      env.regs.read_counter(p, 24, admit);
-      tb_log::info($sformatf("runts: port %0d sent %0d runts, counted %0d RUNT_DROP, %0d ADMIT_DROP, %0d LOOKUP_MISS",
-                             p, runts_sent[p], runt, admit, miss));
-      if (runt + admit + miss != runts_sent[p])
-        tb_log::error($sformatf("runts: port %0d counted %0d drops for %0d runts", p,
-                                runt + admit + miss, runts_sent[p]));
+      tb_counter_e checked[3] = '{COUNT_RUNT_DROP, COUNT_ADMIT_DROP, COUNT_LOOKUP_MISS};
+      longint value[3];
+      int decided = 0;
+      foreach (env.model.frames[i]) begin
+        tb_frame frame = env.model.frames[i];
+        if (frame.ingress == p && frame.length() < MIN_FRAME_BYTES && $countones(frame.may) == 1)
+          decided++;
+      end
+      foreach (checked[c]) env.regs.read_counter(p, checked[c], value[c]);
+      tb_log::info($sformatf("runts: port %0d sent %0d runts, %0d with one outcome, counted %0d RUNT_DROP (%0d to %0d), %0d ADMIT_DROP (%0d to %0d), %0d LOOKUP_MISS (%0d to %0d)",
+                             p, runts_sent[p], decided, value[0], counts.low[checked[0]][p],
+                             counts.high[checked[0]][p], value[1], counts.low[checked[1]][p],
+                             counts.high[checked[1]][p], value[2], counts.low[checked[2]][p],
+                             counts.high[checked[2]][p]));
+      foreach (checked[c]) counts.check(checked[c], p, value[c]);
     end
   endtask
 
@@ -383,7 +399,7 @@
         send_burst(port, frame);
       end
       while (env.rx[port].busy()) @(posedge env.sys.clk);
-      repeat (env.model.admit_slack + 16) @(posedge env.sys.clk);
+      repeat (admission_hold + 16) @(posedge env.sys.clk);
 
       // 40-byte runts have a complete key and reach a lookup
       for (int n = 0; n < forty; n++) begin
@@ -396,7 +412,7 @@
       // A good frame right behind the runts finds at most five frames in flight
       send_burst(port, runt_templates[$urandom_range(runt_templates.size() - 1)].copy());
       while (env.rx[port].busy()) @(posedge env.sys.clk);
-      repeat (env.model.admit_slack + 16) @(posedge env.sys.clk);
+      repeat (admission_hold + 16) @(posedge env.sys.clk);
     end
     runt_ports_done++;
   endtask
@@ -412,7 +428,7 @@
     end
     runts_sent[port] += 30;
     while (env.rx[port].busy()) @(posedge env.sys.clk);
-    repeat (env.model.admit_slack + 16) @(posedge env.sys.clk);
+    repeat (admission_hold + 16) @(posedge env.sys.clk);
     env.send(port, runt_templates[$urandom_range(runt_templates.size() - 1)].copy());
     while (env.rx[port].busy()) @(posedge env.sys.clk);
     runt_ports_done++;
@@ -665,4 +681,180 @@
     if (env.scoreboard.stomps[slow] + env.scoreboard.stomps[other] != 0)
       tb_log::error("ct_second_tap: frames were stomped");
     tb_log::info($sformatf("ct_second_tap: %0d pairs", rounds));
+  endtask
+
+  // Short runts fill the eight places of each port, then good frames follow after a gap that
+  // differs from round to round, so that some find the places full and some find one just freed
+  task admit_fill();
+    int rounds = 24;
+    int round_cycles = 600;
+    longint base;
+    tb_admission admission = new(env.model, env.rx);
+    tb_frame good[$];
+    int refused_good = 0;
+    int admitted_after_refusal = 0;
+    int good_sent = 0;
+    setup();
+    for (int p = 0; p < NUM_PORTS; p++)
+      flow_for(p, env.catalog.get(0, 0, 64, 0), (p + 1) % NUM_PORTS, (p % 2) ? 6 : 0, FWD_STORE);
+
+    // Queue every round of every port, each port on its own gaps
+    base = env.sys.cycle + 50;
+    for (int r = 0; r < rounds; r++)
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        longint start = base + longint'(r) * round_cycles + 5 * p;
+        int fill = 8 + (r + p) % 3;
+        int gap = (r * NUM_PORTS + p) % 80;
+        for (int n = 0; n < fill; n++) begin
+          tb_frame runt = env.catalog.get(0, 0, 64, 0);
+          runt.resize(24);
+          send_at(p, runt, (n == 0) ? start : -1);
+        end
+        for (int n = 0; n < 4; n++) begin
+          tb_frame frame = env.catalog.get(0, 0, 64, 0);
+          longint at = -1;
+          if (n == 0) at = start + 3 * fill + gap;
+          if (n == 3) at = start + 3 * fill + gap + 24 + 40;
+          send_at(p, frame, at);
+          good.push_back(frame);
+          good_sent++;
+        end
+      end
+    report_progress("admit_fill queued");
+    fork
+      open_outcomes(drop_bit(DROP_ADMIT) | drop_bit(DROP_LOOKUP_MISS));
+    join_none
+    env.drain();
+
+    // Decide every frame by the replay of admission and the header records
+    if ($test$plusargs("TRACE_ADMISSION")) admission.trace_until = base + round_cycles;
+    admission.predict();
+    for (int p = 0; p < NUM_PORTS; p++)
+      tb_log::info($sformatf("admit_fill: port %0d refuses %0d frames, overflows %0d to %0d, %0d undecided",
+                             p, admission.refused_count[p], admission.overflow_count[p][0],
+                             admission.overflow_count[p][1], admission.either_count[p]));
+    foreach (good[i]) begin
+      if (!good[i].captured) refused_good++;
+      else if (i > 0 && good[i - 1].ingress == good[i].ingress && !good[i - 1].captured)
+        admitted_after_refusal++;
+    end
+    tb_log::info($sformatf("admit_fill: %0d good frames, %0d missing from TX, %0d admitted right behind a refused one",
+                           good_sent, refused_good, admitted_after_refusal));
+    tb_log::info($sformatf("admit_fill: %0d frames refused one cycle before a place freed, %0d admitted in the first cycle of a free place",
+                           admission.refused_at_edge, admission.admitted_at_edge));
+    if (admission.refused_at_edge == 0 || admission.admitted_at_edge == 0)
+      tb_log::error("admit_fill: the gaps missed the cycle in which a place frees");
+    if (refused_good == 0) tb_log::error("admit_fill: no good frame found the places full");
+    if (admitted_after_refusal == 0)
+      tb_log::error("admit_fill: no good frame was admitted right behind a refused one");
+  endtask
+
+  // Queue a frame that the RX MAC sends one beat per cycle, from a given cycle or right after
+  // the frame before it
+  function void send_at(int port, tb_frame frame, longint cycle);
+    frame.ingress = port;
+    frame.start_at = (cycle < 0) ? tb_time_t'(0) : env.time_model.lt(cycle);
+    env.model.register(frame);
+    env.rx[port].send_burst(frame);
+  endfunction
+
+  // Allow more outcomes to every frame from its first beat on, until a replay decides them after
+  // the traffic. The flow order check at TX would otherwise take an earlier frame that the replay
+  // drops for one that overtook it.
+  task open_outcomes(tb_outcomes_t outcomes);
+    int next = 0;
+    forever begin
+      @(posedge env.sys.clk);
+      while (next < env.model.frames.size() && env.model.frames[next].started) begin
+        env.model.frames[next].may |= outcomes;
+        next++;
+      end
+    end
+  endtask
+
+  // Width of the booking time's nanoseconds in this build
+`ifdef TB_BOOK_NS_W
+  int booking_ns_width = `TB_BOOK_NS_W;
+`else
+  int booking_ns_width = 28;
+`endif
+
+  // A TX MAC stops for five sixths of the booking range with every queue of its port full, so that
+  // the oldest departures wait past three quarters of the range. Once it takes beats again, every
+  // held frame is due at once and must follow the one before it within the read lead.
+  task tx_stall_long();
+    int stalled = 2;
+    int feeder = 1;
+    int frames = 132 + 32 + 32 + 16;
+    tb_frame templates[2];
+    tb_frame sent[$];
+    tb_queue_replay queues = new();
+    tb_time_t range = tb_time_t'(1) << (booking_ns_width + TB_TIME_FRAC);
+    longint stall_length = longint'(range * 5 / 6 / env.time_model.period());
+    longint stall_from;
+    longint read_lead = longint'((tb_time::from_latency(env.cfg.min_latency) +
+                                  env.time_model.period() - 1) / env.time_model.period());
+    longint counted;
+    longint widest = 0;
+    int after_stall = 0;
+    setup();
+    if (booking_ns_width > 22) begin
+      tb_log::error($sformatf("tx_stall_long: the booking time is %0d bits wide, so the stall would take too long; run it in the narrow build",
+                              booking_ns_width));
+      return;
+    end
+    templates[0] = env.catalog.get(0, 0, 64, 0);
+    templates[1] = env.catalog.get(1, 0, 64, 0);
+    flow_for(feeder, templates[0], stalled, 0, FWD_STORE);
+    flow_for(feeder, templates[1], stalled, 6, FWD_STORE);
+
+    // Start the stall a few frames into a line-rate run of both classes
+    stall_from = env.sys.cycle + 200;
+    env.max_cycles = stall_from + stall_length + 200_000;
+    env.tx[stalled].stall(stall_from, stall_length);
+    env.scoreboard.late_ok[stalled] = 1;
+    env.model.queue_full_ok[stalled] = 1;
+    tb_log::info($sformatf("tx_stall_long: booking time of %0d bits, port %0d stalls in cycles %0d to %0d",
+                           booking_ns_width, stalled, stall_from, stall_from + stall_length));
+    for (int n = 0; n < frames; n++) begin
+      tb_frame frame = templates[n % 2].copy();
+      env.send(feeder, frame, (n == 0) ? env.time_model.lt(stall_from - 150) : tb_time_t'(0));
+      sent.push_back(frame);
+    end
+    while (env.rx[feeder].busy()) @(posedge env.sys.clk);
+    report_progress("tx_stall_long queued");
+    while (env.sys.cycle < stall_from + stall_length) begin
+      repeat (100_000) @(posedge env.sys.clk);
+      report_progress("tx_stall_long stalled");
+    end
+    env.drain(4000, 1_000_000);
+
+    // Drops against the replay of the port's queues
+    queues.predict(env.model, env.scoreboard, stalled);
+    env.regs.read_counter(stalled, COUNT_QUEUE_FULL_DROP, counted);
+    tb_log::info($sformatf("tx_stall_long: %0d frames, QUEUE_FULL_DROP %0d, replay predicts %0d to %0d",
+                           frames, counted, queues.dropped_low[0] + queues.dropped_low[1],
+                           queues.dropped_high[0] + queues.dropped_high[1]));
+    if (counted < queues.dropped_low[0] + queues.dropped_low[1] ||
+        counted > queues.dropped_high[0] + queues.dropped_high[1])
+      tb_log::error($sformatf("tx_stall_long: QUEUE_FULL_DROP of port %0d is %0d, expected %0d to %0d",
+                              stalled, counted, queues.dropped_low[0] + queues.dropped_low[1],
+                              queues.dropped_high[0] + queues.dropped_high[1]));
+
+    // Every held frame follows the last beat of the one before it within the read lead
+    for (int i = 1; i < env.scoreboard.departed[stalled].size(); i++) begin
+      tb_frame frame = env.scoreboard.departed[stalled][i];
+      longint gap = frame.tx_present_cycle - env.scoreboard.departed_cycle[stalled][i - 1];
+      if (frame.tx_present_cycle < stall_from + stall_length) continue;
+      after_stall++;
+      if (gap > widest) widest = gap;
+      if (gap > read_lead)
+        tb_log::error($sformatf("tx_stall_long: %s presented %0d cycles after the frame before it ended, at most %0d allowed",
+                                frame.describe(), gap, read_lead));
+    end
+    tb_log::info($sformatf("tx_stall_long: %0d frames left after the stall, widest gap %0d cycles (at most %0d)",
+                           after_stall, widest, read_lead));
+    if (after_stall < 132)
+      tb_log::error($sformatf("tx_stall_long: only %0d frames left after the stall", after_stall));
+    check_sticky_errors(32'h1, 32'h0);
   endtask

@@ -15,10 +15,12 @@ class tb_time;
   // from random values may not have seen an edge of rst_n yet
   bit          armed = 0;
 
-  // Increment segments: from cycle seg_cycle[i] on, LT grows by seg_incr[i] (2^-40 ns)
+  // Increment segments: from cycle seg_cycle[i] on, LT grows by seg_incr[i] (2^-40 ns) in every
+  // cycle, and the MAC line clocks run at frequency word seg_freq[i]
   longint      seg_cycle[$];
   tb_time_t    seg_lt[$];
   bit [63:0]   seg_incr[$];
+  int signed   seg_freq[$];
   bit [63:0]   nominal_incr;
 
   // LT checks
@@ -41,9 +43,11 @@ class tb_time;
     seg_cycle.delete();
     seg_lt.delete();
     seg_incr.delete();
+    seg_freq.delete();
     seg_cycle.push_back(active_cycle);
     seg_lt.push_back(0);
     seg_incr.push_back(nominal_incr);
+    seg_freq.push_back(0);
   endfunction
 
   function void stop(longint cycle);
@@ -51,12 +55,80 @@ class tb_time;
     reset_cycle = cycle;
   endfunction
 
-  // Change the increment from a given cycle on
-  function void set_incr(longint cycle, bit [63:0] incr);
-    tb_time_t at = lt(cycle);
-    seg_cycle.push_back(cycle);
-    seg_lt.push_back(at);
-    seg_incr.push_back(incr);
+  // Add the increment of frequency word freq from a given cycle on, so that LT of that cycle is
+  // the LT before plus the new increment. A change may land before one already scheduled, so every
+  // later segment start is recomputed.
+  function void set_incr(longint from, bit [63:0] incr, int signed freq = 0);
+    longint cycle = from - 1;
+    int i = seg_cycle.size();
+    while (i > 1 && seg_cycle[i-1] > cycle) i--;
+    if (seg_cycle[i-1] == cycle) begin
+      i--;
+      seg_incr[i] = incr;
+      seg_freq[i] = freq;
+    end else begin
+      seg_cycle.insert(i, cycle);
+      seg_lt.insert(i, 0);
+      seg_incr.insert(i, incr);
+      seg_freq.insert(i, freq);
+    end
+    for (int k = (i > 0) ? i : 1; k < seg_cycle.size(); k++)
+      seg_lt[k] = seg_lt[k-1] + tb_time_t'(seg_cycle[k] - seg_cycle[k-1]) * tb_time_t'(seg_incr[k-1]);
+  endfunction
+
+  // Segment in force in a cycle
+  function int segment(longint cycle);
+    int low = 0;
+    int high = seg_cycle.size() - 1;
+    while (low < high) begin
+      int middle = (low + high + 1) / 2;
+      if (seg_cycle[middle] <= cycle) low = middle;
+      else high = middle - 1;
+    end
+    return low;
+  endfunction
+
+  // Segment in force at an LT
+  function int segment_at(tb_time_t t);
+    int low = 0;
+    int high = seg_lt.size() - 1;
+    while (low < high) begin
+      int middle = (low + high + 1) / 2;
+      if (seg_lt[middle] <= t) low = middle;
+      else high = middle - 1;
+    end
+    return low;
+  endfunction
+
+  // Increment in effect in a cycle, the one that LT of the cycle adds
+  function bit [63:0] incr_at(longint cycle);
+    if (seg_cycle.size() == 0) return nominal_incr;
+    return seg_incr[segment(cycle - 1)];
+  endfunction
+
+  // First cycle of every increment after the first
+  function longint change_cycle(int i);
+    return seg_cycle[i] + 1;
+  endfunction
+
+  // End of a span of a MAC line clock that starts at LT from, rounded up to 2^-40 ns. The span is
+  // given at a frequency word of zero and lasts span x (1 + F x 2^-40) of LT at word F. Where the
+  // word changes inside the span, the part already run is rounded down, so the end is late by at
+  // most 2^-40 ns for each change.
+  function tb_time_t wire_end(tb_time_t from, tb_time_t span);
+    tb_time_t t = from;
+    tb_time_t left = span;
+    int i = segment_at(from);
+    forever begin
+      tb_time_t scale = (tb_time_t'(1) << TB_TIME_FRAC) + tb_time_t'(seg_freq[i]);
+      tb_time_t length = (left * scale + (tb_time_t'(1) << TB_TIME_FRAC) - 1) >> TB_TIME_FRAC;
+      tb_time_t run;
+      if (i + 1 >= seg_cycle.size() || t + length <= seg_lt[i+1]) return t + length;
+      run = ((seg_lt[i+1] - t) << TB_TIME_FRAC) / scale;
+      left -= run;
+      t = seg_lt[i+1];
+      i++;
+    end
   endfunction
 
   function bit in_reset(longint cycle);
@@ -72,13 +144,13 @@ class tb_time;
   function tb_time_t lt(longint cycle);
     int i;
     if (!active || cycle < active_cycle || seg_cycle.size() == 0) return 0;
-    i = seg_cycle.size() - 1;
-    while (i > 0 && seg_cycle[i] > cycle) i--;
+    i = segment(cycle);
     return seg_lt[i] + tb_time_t'(cycle - seg_cycle[i]) * tb_time_t'(seg_incr[i]);
   endfunction
 
+  // Increment of the current cycle
   function tb_time_t period();
-    return tb_time_t'(seg_incr.size() ? seg_incr[$] : nominal_incr);
+    return tb_time_t'(incr_at(sys.cycle));
   endfunction
 
   // ToD of a cycle as linear time

@@ -8,6 +8,13 @@ module tb_top;
 
   localparam int unsigned LIBRARY_WORDS = 1 << 18;
 
+  // Booking time width, narrowed by the long-stall build only
+`ifdef TB_BOOK_NS_W
+  localparam int unsigned BOOK_NS_W = `TB_BOOK_NS_W;
+`else
+  localparam int unsigned BOOK_NS_W = BT_NS_W;
+`endif
+
   logic clk = 1'b0;
 
   // Clock at 425 MHz
@@ -42,7 +49,9 @@ module tb_top;
   tb_env                            env;
   tb_frame                          olt_frame;
 
-  hfg_top dut (
+  hfg_top #(
+      .BOOK_NS_W(BOOK_NS_W)
+  ) dut (
       .clk          (clk),
       .rst_n        (sys.rst_n),
       .rx_tvalid    (rx_tvalid),

@@ -1,6 +1,7 @@
 // TX MAC model
 
 typedef class tb_scoreboard;
+typedef class tb_model;
 
 // One frame as seen on TX
 class tb_capture;
@@ -13,6 +14,11 @@ class tb_capture;
   bit           met_busy_mac;
   int           underruns;
   longint       beat_cycle[$];
+
+  // Frame that the scoreboard matched, and the LT at which the wire frees after it
+  tb_frame      frame;
+  tb_time_t     wire_end;
+  bit           ptp_event;
 endclass
 
 class tb_tx_mac;
@@ -22,10 +28,23 @@ class tb_tx_mac;
   tb_scoreboard     scoreboard;
   int               port;
 
-  // Paced at line rate, or ready in every cycle
+  // Paced at line rate, or ready in every cycle. The byte time is that of the MAC's own line clock
+  // at a frequency word of zero, and the wire follows the frequency word in effect.
   bit               every_cycle = 0;
   tb_time_t         byte_time = 40'h51_EB85_1EB9;
   int               overhead = 20;
+
+  // Booked slots against the wire, checked when a model is attached
+  tb_model          model;
+  int               slots_checked = 0;
+  int               short_slots = 0;
+  tb_time_t         slot_spare_min = '1;
+  int               events = 0;
+  int               busy_events = 0;
+  int               chained_starts = 0;
+  int               overlaps = 0;
+  bit               previous_on_time = 0;
+  longint           chained_cycle[$];
 
   // Stall: tready held low in cycles [stall_from, stall_until), whatever the line state
   longint           stall_from = -1;
@@ -70,11 +89,43 @@ class tb_tx_mac;
     stall_until = from + cycles;
   endfunction
 
+  // LT at which a number of bytes from the start of the frame have left
+  function tb_time_t wire_after(int count);
+    return time_model.wire_end(frame_start, tb_time_t'(count) * byte_time);
+  endfunction
+
   // Whether beat index b may be taken in a cycle with the given LT
   function bit can_accept(tb_time_t lt);
     if (every_cycle) return 1;
     if (current == null || beats == 0) return lt + time_model.period() >= wire_free;
-    return lt >= frame_start + tb_time_t'(8 * (beats - 1)) * byte_time;
+    return lt >= wire_after(8 * (beats - 1));
+  endfunction
+
+  // Whether a frame is a PTP event message
+  static function bit is_event(const ref byte unsigned data[$]);
+    tb_parse header = new(data);
+    return header.complete && header.ethertype == 16'h88F7 &&
+           data.size() > header.header_length && data[header.header_length][3:0] <= 3;
+  endfunction
+
+  // Compare the booked slot of a frame with its wire time. The slot takes the scaled byte time of
+  // the cycle in which the calendar took the request, which lies between the header or tail and
+  // the launch, so the shortest value of that span is used.
+  function void check_slot(tb_capture capture);
+    tb_frame frame = capture.frame;
+    int booked = frame.was_ct ? frame.max_len : frame.length();
+    longint from = frame.was_ct ? frame.first_cycle : frame.last_cycle;
+    tb_time_t slot;
+    tb_time_t on_wire = capture.wire_end - capture.accept_lt;
+    if (!frame.done && !frame.was_ct) return;
+    slot = tb_time_t'(booked + model.cfg.port[port].overhead) *
+           tb_time_t'(model.scaled_min(port, from, capture.accept_cycle));
+    slots_checked++;
+    if (slot < on_wire) begin
+      short_slots++;
+      tb_log::error($sformatf("tx%0d: %s booked for %s, shorter than its %s on the wire", port,
+                              frame.describe(), tb_time::show(slot), tb_time::show(on_wire)));
+    end else if (slot - on_wire < slot_spare_min) slot_spare_min = slot - on_wire;
   endfunction
 
   task run();
@@ -94,6 +145,7 @@ class tb_tx_mac;
         current = null;
         pending_valid = 0;
         wire_free = 0;
+        previous_on_time = 0;
         vif.tready <= !time_model.in_reset(cycle + 1) && sys.rst_n === 1'b1;
         continue;
       end
@@ -116,6 +168,15 @@ class tb_tx_mac;
           current.present_cycle = cycle;
           current.present_lt = lt;
           beats = 0;
+
+          // A frame presented more than a period before the wire frees proves that the booking
+          // before it was shorter than its frame on the wire, or that frame launched late
+          if (model != null && !every_cycle && !stalled(cycle) && previous_on_time &&
+              lt + time_model.period() + tb_time::BT_UNIT < wire_free) begin
+            overlaps++;
+            tb_log::error($sformatf("tx%0d: frame presented at %s in cycle %0d, the wire is busy until %s",
+                                    port, tb_time::show(lt), cycle, tb_time::show(wire_free)));
+          end
         end
         if (!pending_valid) current.beat_cycle.push_back(cycle);
 
@@ -126,9 +187,14 @@ class tb_tx_mac;
             current.accept_cycle = cycle;
             current.accept_lt = lt;
             current.met_busy_mac = !every_cycle && (lt < wire_free);
+            previous_on_time = cycle == current.present_cycle && !met_stall();
+            if (!every_cycle && wire_free != 0 && lt < wire_free + 2 * time_model.period()) begin
+              chained_starts++;
+              chained_cycle.push_back(cycle);
+            end
             frame_start = lt;
-          end else if (!every_cycle && !met_stall() && lt > frame_start +
-                       tb_time_t'(8 * beats + 8) * byte_time + time_model.period()) begin
+          end else if (!every_cycle && !met_stall() &&
+                       lt > wire_after(8 * beats + 8) + time_model.period()) begin
             current.underruns++;
             underruns++;
           end
@@ -145,11 +211,21 @@ class tb_tx_mac;
           pending_valid = 0;
 
           if (vif.tlast === 1'b1) begin
-            wire_free = frame_start + tb_time_t'(current.data.size() + overhead) * byte_time;
+            wire_free = wire_after(current.data.size() + overhead);
+            current.wire_end = wire_free;
+            current.ptp_event = is_event(current.data);
             frames++;
             bytes += current.data.size();
             if (current.met_busy_mac) busy_starts++;
-            if (scoreboard != null) scoreboard.tx_frame(current);
+            if (current.ptp_event) events++;
+
+            // A PTP event frame must find the wire idle, or its SFD leaves late
+            if (current.ptp_event && current.met_busy_mac) busy_events++;
+            if (scoreboard != null) begin
+              current.frame = scoreboard.identify(current);
+              scoreboard.tx_frame(current);
+            end
+            if (model != null && current.frame != null) check_slot(current);
             current = null;
           end
         end else begin

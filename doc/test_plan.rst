@@ -1,0 +1,233 @@
+Highlander-FHGW test plan
+=========================
+
+The block is verified at the top level by one testbench (``dv/tb``) that drives every MAC, APB and
+PON port, predicts each frame's outcome, departure and counters with its transaction-level model,
+and compares them with what leaves the block. The hardest units also have testbenches of their own
+(``dv/unit``). Bound checker modules (``dv/checkers``) hold the assertions, and they are on in every
+top-level test. The test names below are the rows of ``dv/tests.list``.
+
+Running the tests
+-----------------
+
+``make test`` runs every row of ``dv/tests.list`` once in the simulator. ``make test SIM=listed``
+runs the rows with a random start state (``random_init``) in the simulator and every other row in
+Verilator, which also collects line, branch and cover point data. ``make coverage`` merges that
+data when the test run of the same ``OUT`` left it, and runs the tests itself otherwise.
+
+``make coverage`` fails when any of these holds:
+
+* fewer than 90 % of the RTL's lines or fewer than 90 % of its branches are covered,
+* a cover point below has no hit,
+* a test that it counts did not pass or left no data.
+
+It prints every cover point with its hit count. The testbenches, checkers and RAM models are
+excluded in ``dv/coverage.vlt``, and every exclusion there gives its reason. Tests listed in
+``dv/known_failing.list`` are not counted.
+
+Features
+--------
+
+Each feature of the specification (Highlander-FHGW interface specification) is exercised by the
+tests in its row. The cover points are described under Cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Feature (specification section)
+     - Tests
+     - Cover points
+   * - Store-and-forward, every frame kind and size (Store-and-forward)
+     - ``top_sf_pair``, ``small_sf_pair``, ``top_random_1``, ``top_random_2``
+     - ``outcome_sf``
+   * - Cut-through and its first-byte latency (Cut-through)
+     - ``top_ct_pair``, ``top_latency``, ``small_latency``, ``top_ct_rates``
+     - ``outcome_ct``
+   * - Cut-through of a jumbo frame with both TX MAC variants (Cut-through)
+     - ``top_ct_jumbo``
+     - ``outcome_ct``
+   * - Two tap readers of one ingress (Cut-through)
+     - ``top_ct_second_tap``
+     - ``outcome_ct``
+   * - Frame outcomes and their counters (Outcomes)
+     - ``top_drops``, ``small_drops``, ``top_runts``, ``top_reserve``, ``top_no_cell``
+     - ``drop_*``, ``outcome_*``
+   * - Admission of at most eight frames in flight (Admission)
+     - ``top_runts``, ``rx_admit_unit``
+     - ``drop_admit``
+   * - Parsing of tags, EtherType and PTP event messages (Parsing)
+     - ``top_sf_pair``, ``top_correction``, ``top_sync_load``
+     -
+   * - Flow lookup and flow table rewrites under traffic (Flow lookup)
+     - ``top_flow_commit``, ``top_flow_key_commit``, ``small_flow_commit``
+     - ``drop_lookup_miss``
+   * - Mode selection and the protected reserve (Mode selection)
+     - ``top_reserve``, ``top_drops``
+     - ``drop_reserve``, ``drop_disabled``
+   * - Booking rules, requests and grants (Booking)
+     - ``booker_unit``, ``top_five_to_one``, ``top_random_1``
+     - ``ct_five_to_one``
+   * - Request and departure queues (Queues)
+     - ``top_tx_stall``, ``booker_unit``
+     - ``full_*``, ``drop_queue_full``
+   * - Protected windows, guard band and deferral (Protected windows)
+     - ``top_window_jumbo``, ``top_latency_windows``, ``small_latency_windows``, ``windows_unit``
+     - ``window_jumbo_deferred``, ``window_jumbo_dropped``, ``drop_no_gap``
+   * - Window table commits and switches (Protected windows)
+     - ``top_window_switch``, ``top_window_faults``
+     - ``window_switch_booked``, ``window_commit_refused``, ``error_commit_refused``
+   * - Line-rate reading from the banks (Line-rate reading)
+     - ``top_line_rate``, ``top_same_bank``, ``top_full_load``, ``cell_buffer_line_rate``,
+       ``cell_buffer_read_skew``, ``cell_buffer_read_same_bank``, ``cell_buffer_read_bank_bound``
+     - ``read_slot_borrowed``
+   * - Launch, pacing and late launches (Launch)
+     - ``top_latency_variation``, ``top_tx_stall``, ``launcher_unit``
+     - ``outcome_late_start``, ``drop_late``
+   * - correctionField update (correctionField)
+     - ``top_correction``, ``small_correction``, ``top_sync_load``
+     -
+   * - Time base, frequency word and scaled byte times (Time base)
+     - ``top_correction``, ``regs_unit``
+     - ``freq_top_in_flight``, ``freq_bottom_in_flight``
+   * - ToD rollover, load and step (Time base)
+     - ``top_window_rollover``, ``top_window_step``
+     - ``booked_over_rollover``, ``booked_over_step``
+   * - Snapshot and conversion (Time base)
+     - ``top_window_rollover``, ``top_time_range``
+     - ``error_convert_range``
+   * - PON burst scheduler and grant requests (PON burst scheduler)
+     - ``top_pon``, ``small_pon``, ``pon_unit``, ``pon_unit_one``
+     - ``pon_late``, ``pon_skipped``, ``pon_held``
+   * - PON commit of a base time out of range (Commit)
+     - ``top_time_range``
+     - ``pon_commit_refused``, ``error_pon_refused``
+   * - Registers, strobes, PSLVERR and the interrupt (Registers)
+     - ``top_regs``, ``small_regs``, ``regs_unit``, ``regs_unit_formal``
+     - ``error_apb``
+   * - Reset in mid-traffic and the first cycle after reset (Clock and reset)
+     - ``top_reset``, ``small_reset``, ``top_resets``
+     - ``reset_mid_traffic``, ``apb_first_cycle``, ``rx_first_cycle``
+   * - Random start state (Clock and reset)
+     - ``top_random_init``, ``top_resets``
+     -
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Tests
+     - Cover points
+   * - A cut-through frame stomped after its head has left, on a bad FCS or a tap that runs dry
+     - ``top_stomp``, ``top_ct_abandon``
+     - ``ct_stomp_after_head``, ``ct_stomp_tap_dry``, ``ct_stomp_tap_empty``, ``outcome_stomp``
+   * - A cut-through frame with a bad FCS dropped before its launch
+     - ``top_ct_abandon``
+     - ``drop_ct_bad_tail``
+   * - A TX MAC that stops in the middle of traffic, so queues fill and the tap faults
+     - ``top_tx_stall``
+     - ``full_*``, ``outcome_tap_fault``, ``error_tap_fault``
+   * - Protected jumbo frames to a stopped TX MAC until the buffer has no free cell
+     - ``top_no_cell``
+     - ``drop_no_cell``, ``error_no_cell``
+   * - A booking that spans a seconds rollover of the ToD
+     - ``top_window_rollover``
+     - ``booked_over_rollover``
+   * - A booking that spans a phase step of the ToD
+     - ``top_window_step``
+     - ``booked_over_step``
+   * - A jumbo best-effort frame just before a window, deferred past it and dropped for want of a gap
+     - ``top_window_jumbo``
+     - ``window_jumbo_deferred``, ``window_jumbo_dropped``
+   * - Five ports cutting through to one egress at once
+     - ``top_five_to_one``
+     - ``ct_five_to_one``
+   * - An admin-table switch with frames booked on both sides of it
+     - ``top_window_switch``
+     - ``window_switch_booked``
+   * - Eight ports to one egress with every frame in one start bank
+     - ``top_same_bank``
+     - ``read_slot_borrowed``
+   * - The frequency word at both ends of its range with frames in flight
+     - ``top_correction``
+     - ``freq_top_in_flight``, ``freq_bottom_in_flight``
+   * - A reset in mid-traffic, then an access on APB and on every RX port in the first cycle after it
+     - ``top_reset``, ``top_resets``
+     - ``reset_mid_traffic``, ``apb_first_cycle``, ``rx_first_cycle``
+   * - Runts with and without a complete flow key, and runt bursts that fill admission
+     - ``top_runts``, ``top_drops``
+     - ``drop_runt_early``, ``drop_runt_tail``, ``drop_admit``
+   * - PON requests that are late or skipped under OLT backpressure
+     - ``top_pon``
+     - ``pon_late``, ``pon_skipped``, ``pon_held``
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``hfg_top_cover``, which is bound to
+``hfg_top`` and reads signals inside the units without driving any. A point that several ports
+share is one point, hit when any port meets it. The hit counts of the last full run are in the
+output of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - ``drop_admit``, ``drop_lookup_miss``, ``drop_flow``, ``drop_runt_early``
+     - the classifier reports that drop on any ingress port
+   * - ``drop_runt_tail``, ``drop_fcs``, ``drop_oversize``, ``drop_reserve``, ``drop_disabled``
+     - the mode selector reports that drop
+   * - ``drop_no_cell``, ``drop_overflow``
+     - the cell buffer runs out of cells for a frame, or staging overflows
+   * - ``drop_queue_full``, ``drop_no_gap``
+     - a calendar drops a frame on a full request queue, or for want of a gap
+   * - ``drop_late``, ``drop_ct_bad_tail``
+     - a launch port drops a frame at its guard limit, or a cut-through frame with a bad tail
+   * - ``outcome_ct``, ``outcome_sf``, ``outcome_stomp``, ``outcome_tap_fault``,
+       ``outcome_late_start``
+     - a frame is counted as cut-through, store-and-forward, stomped, tap fault or late launch
+   * - ``error_late_launch``, ``error_commit_refused``, ``error_tap_fault``, ``error_no_cell``,
+       ``error_apb``, ``error_convert_range``, ``error_pon_refused``
+     - the register block sets that sticky error
+   * - ``full_protected_requests``, ``full_best_effort_requests``
+     - a calendar's request queue of that class, with its intake, holds 32 requests
+   * - ``full_departures``
+     - a calendar's departure queue has no room for the step in flight
+   * - ``full_dropped``
+     - a calendar holds four dropped frames waiting for release
+   * - ``full_launcher``
+     - a calendar offers a departure that the full launcher queue cannot take
+   * - ``full_header_queue``
+     - a frame becomes a header queue overflow frame
+   * - ``ct_stomp_after_head``
+     - a launch port sends the last beat of a stomped cut-through frame
+   * - ``ct_stomp_tap_dry``, ``ct_stomp_tap_empty``
+     - the same, because the tap ran dry or the beat due was missing altogether
+   * - ``ct_five_to_one``
+     - header requests of five ingress ports to one egress arrive within 16 cycles
+   * - ``read_slot_borrowed``
+     - a bank gives its read slot to a reader that does not own it
+   * - ``window_jumbo_deferred``, ``window_jumbo_dropped``
+     - a calendar defers past a window, or drops for want of a gap, a best-effort frame longer
+       than 1,518 bytes
+   * - ``window_switch_booked``
+     - a calendar books a frame after an admin-table switch that found departures still booked
+   * - ``window_commit_refused``, ``pon_commit_refused``
+     - a calendar refuses a window commit, or the PON scheduler refuses a commit
+   * - ``booked_over_rollover``, ``booked_over_step``
+     - the ToD seconds roll over, or a step is applied, while departures are booked
+   * - ``freq_top_in_flight``, ``freq_bottom_in_flight``
+     - the frequency word is at +200 ppm or above, or at -200 ppm or below, while frames are in
+       flight
+   * - ``pon_late``, ``pon_skipped``, ``pon_held``
+     - the PON scheduler counts a late or skipped burst, or the OLT holds a request
+   * - ``reset_mid_traffic``
+     - ``rst_n`` falls while frames are received, sent or booked
+   * - ``apb_first_cycle``, ``rx_first_cycle``
+     - ``apb_psel`` or an ``rx_tvalid`` is high in the first cycle after reset

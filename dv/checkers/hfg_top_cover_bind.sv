@@ -1,0 +1,28 @@
+// Top-level cover point binding
+bind hfg_top hfg_top_cover u_hfg_top_cover (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .reset_core_n            (reset_core_n),
+    .rx_tvalid               (rx_tvalid),
+    .tx_tvalid               (tx_tvalid),
+    .apb_psel                (apb_psel),
+    .pon_req_valid           (pon_req_valid),
+    .pon_req_ready           (pon_req_ready),
+    .class_stats_event       (class_stats_event),
+    .buffer_stats_event      (buffer_stats_event),
+    .mode_stats_event        (mode_stats_event),
+    .booker_stats_event      (booker_stats_event),
+    .launch_stats_event      (launch_stats_event),
+    .mode_booker_header_valid(mode_booker_header_valid),
+    .mode_booker_header      (mode_booker_header),
+    .booker_launch_valid     (booker_launch_valid),
+    .launch_booker_ready     (launch_booker_ready),
+    .regs_time_tod_step      (regs_time_tod_step),
+    .regs_time_tod_load      (regs_time_tod_load),
+    .regs_time_freq          (regs_time_freq),
+    .time_tod                (time_tod),
+    .pon_stats_late          (pon_stats_late),
+    .pon_stats_skip          (pon_stats_skip),
+    .pon_regs_commit_refused (pon_regs_commit_refused),
+    .error_set               (u_regs.error_set)
+);
