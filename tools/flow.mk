@@ -1,6 +1,9 @@
 # Tool commands for the top-level Makefile
 
 SIM ?= poppy
+# make test runs every test in Poppy unless SIM names verilator, or listed for each row's own
+# choice (Verilator with coverage, Poppy for random start states)
+TEST_SIM := $(subst poppy,simulator,$(SIM))
 MACRO_MODELS := $(shell sed 's@\s*\(#\|//\).*@@' dv/macro_models.f)
 
 lint-%:

@@ -3,7 +3,7 @@
 set -uo pipefail
 
 if [ $# -lt 5 ]; then
-  echo "usage: $0 poppy|verilator DIR FILELIST TOP SEED [PLUSARG...]" >&2
+  echo "usage: $0 poppy|simulator|verilator DIR FILELIST TOP SEED [PLUSARG...]" >&2
   exit 3
 fi
 simulator=$1
@@ -18,8 +18,9 @@ shift 5
 # Every file without a time scale of its own gets this one
 timescale=1ns/1ps
 
+# The rest of the project calls Poppy the simulator
 case "$simulator" in
-  poppy)
+  poppy | simulator)
     poppy sim --lint-only --timescale "$timescale" -f "$filelist" --top "$top" \
       >"$dir/build.log" 2>&1 || exit 2
     # Random start state of the design when the test asks for it
@@ -32,11 +33,11 @@ case "$simulator" in
       >"$dir/sim.log" 2>&1 || exit 1
     ;;
   verilator)
-    # Line and branch coverage when COVERAGE_CONFIG names the file of exclusions
+    # Line, branch and cover point coverage when COVERAGE_CONFIG names the file of exclusions
     coverage_build=()
     coverage_run=()
     if [ -n "${COVERAGE_CONFIG:-}" ]; then
-      coverage_build=(--coverage-line "$COVERAGE_CONFIG")
+      coverage_build=(--coverage-line --coverage-user "$COVERAGE_CONFIG")
       coverage_run=(+verilator+coverage+file+"$dir/coverage.dat")
       rm -f "$dir/coverage.dat"
     fi
