@@ -89,12 +89,12 @@ class tb_selftests;
     header = new(frame.data);
     expect_value("20-byte frame with two tags: complete", header.complete, 0);
 
-    // Durations and scaled byte times
-    expect_value("64 bytes plus 20 at 0.32 ns", cfg.duration(0, 64), 128'd29554872554676);
+    // Durations and scaled byte times, with the headroom of 2^29 added to the frequency word
+    expect_value("64 bytes plus 20 at 0.32 ns", cfg.duration(0, 64), 128'd29569303644804);
     cfg.freq_word = 32'sh4000_0000;
-    expect_value("byte time at +2^-10", cfg.scaled_byte_time(0), 128'd352187318273);
+    expect_value("byte time at +2^-10", cfg.scaled_byte_time(0), 128'd352359116965);
     cfg.freq_word = -32'sh4000_0000;
-    expect_value("byte time at -2^-10", cfg.scaled_byte_time(0), 128'd351500123506);
+    expect_value("byte time at -2^-10", cfg.scaled_byte_time(0), 128'd351671922198);
     cfg.freq_word = 0;
 
     // Residence: (200.25 + 10) - (100.5 - 5) = 114.75 ns, and across the 2^32 ns wrap
