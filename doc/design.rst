@@ -435,6 +435,10 @@ it forms every candidate start (from ``earliest``, from the next-free time and f
 candidate, all side by side. In the selection cycle it selects one candidate, writes the departure
 queue and updates the next-free time, pulling it up to now when it has fallen behind. A step starts
 only when the departure queue has room counted at the start of the step, so a push never fails.
+The push decision comes late in the selection cycle, so the calendar counts its departures in a
+register of its own from the push and pop of the previous cycle, and the departure queue (built
+with ``STAGED`` set) writes the RAM a cycle after the push that completes a pair. Neither changes
+when the queue counts as full.
 
 Tail requests pass a three-cycle intake before they are queued. Its stages are the round-robin
 arbitration over ingress ports, the duration products with ``earliest`` moved ahead by the PTP gap,
@@ -471,17 +475,34 @@ less than 2^16 ns after its push, because ``SF_LATENCY`` is below 2^16 ns, so af
 has surely passed. A step that takes a late head uses LT of the previous cycle, less the PTP gap
 where it applies, in place of ``earliest``, which gives the same booking as the true value. The
 window release of a held best-effort request and its no-gap deadline are kept as sticky flags, set
-when LT first passes them. The calendar compares no departure start after the push, and the
-launcher judges the starts it takes. The booker testbench checks ``hfg_queue_age`` at a 16-bit
-time, where half the range passes in a few thousand cycles, and runs the calendars across more
-than half the range with requests held.
+when LT first passes them.
+
+A departure can wait in the departure queue for as long as the MAC holds TX, and the launcher's
+own compares hold for three quarters of the range only. The departure queue therefore has an
+``hfg_queue_age`` too, with three bits per entry that count the changes of bit 25 of the LT
+nanoseconds up to five. Every start lies less than a quarter range after its push and every guard
+limit that can fire less than a quarter range after its start, so after five changes both have
+passed. The head of the queue is then handed over with its start set to LT of the previous cycle
+less the PTP gap and a guard limit that can fire set to that LT. An open guard limit stays open
+because it is placed half a range from the new start, and the queue entry carries one extra bit
+that says which kind it is. Each ``hfg_queue_age`` registers its head mark, and clears the age of a
+pushed slot a cycle after the push, so neither the slot multiplexer nor the push drives a wide path.
+
+Every booking time compare in the booker and the launcher reads only the low ``BOOK_NS_W + 24``
+bits of the difference, and equality only those bits. With the default width this is the whole
+booking time. A narrower test width leaves the adders as they are, since the low bits of a sum
+depend only on the low bits of its terms.
+
+The booker testbench checks ``hfg_queue_age`` at a 16-bit time, where half the range passes in a
+few thousand cycles, and runs the calendars across more than half the range with requests held
+and across three quarters of the range with departures held.
 
 Flops and RAMs
 ~~~~~~~~~~~~~~
 
 Every array of the booker and the mode selector that is larger than 4,096 bits and needs one read
 and one write per cycle is a RAM behind ``hfg_ram_sp``: the two request queues of each calendar
-(16 words of 640 bits each), its departure queue (64 words of 532 bits) and the window table.
+(16 words of 640 bits each), its departure queue (64 words of 534 bits) and the window table.
 These arrays stay in flops (widths of the large build):
 
 .. list-table::
@@ -494,8 +515,9 @@ These arrays stay in flops (widths of the large build):
      - 8 x 149
      - below 4,096 bits, and every entry's egress and state are read in each cycle to block a
        cut-through request that could overtake an earlier frame
-   * - front and waiting entry of each RAM queue
-     - 3 x 320 or 3 x 266
+   * - front and waiting entry of each request queue, and with the pair to write of each
+       departure queue
+     - 3 x 320, or 5 x 267
      - the head is read in every cycle without a RAM access, and an entry waits for its partner
        before a pair is written
    * - dropped lists, per calendar
@@ -503,6 +525,9 @@ These arrays stay in flops (widths of the large build):
      - below 4,096 bits
    * - age marks, per request queue
      - 32 x 2
+     - every entry advances in the same cycle
+   * - age marks, per departure queue
+     - 128 x 3
      - every entry advances in the same cycle
 
 Windows
@@ -551,7 +576,8 @@ stall back into a future one after three quarters of the range. The compare keep
 head that holds it past until it retires. A scan visits one queue slot per cycle, compares its
 start and guard limit with LT and sets a sticky flag per slot, and the next head brings its flags
 into the compare when it moves up. Every slot is visited within four cycles, far inside the quarter
-range. At intake the launcher marks a guard limit that lies a quarter range or more after its start
+range. A departure that waited longer than that in the calendar's queue arrives already due (see
+Late requests). At intake the launcher marks a guard limit that lies a quarter range or more after its start
 as open (the calendar writes start + 2^51 - 1 when no window lies ahead), and an open limit never
 drops a frame.
 
@@ -601,14 +627,31 @@ increment in cycle ``p + 1``, the next 22 bits in ``p + 2`` and the upper bits w
 ``p + 3``, the seconds take the correction in ``p + 4``, and the stepped time shows in cycle
 ``p + 5``. The step range of less than 10^9 - 16 ns keeps the correction to one second.
 
-One shared multiplier computes the effective increment, every port's scaled byte time and the
-seconds term of a conversion. It adds the copies selected by one radix-16 digit of the frequency
-word to a carry-save pair in each of eight cycles, resolves the 84-bit pair in three 28-bit chunks
-with a registered carry and needs 13 cycles from issue to result. Pending jobs are served
-round-robin. A new increment reaches the step from ``time_lt`` to ``time_lt_next`` within seven
-cycles of its result. The converter samples LT and ToD of one cycle, has the multiplier form the
-seconds difference times 10^9 and adds the rest. It answers 19 cycles after it takes a request,
-plus up to 13 cycles for every multiplier job served before its own.
+The effective increment and the scaled byte times each have a pipelined multiplier of their own
+(``hfg_time_product``), so their timing never depends on other traffic. The unit flips the sign bit
+of the frequency word, which makes every partial product unsigned, forms the 16 by 16-bit digit
+products in the first stage, compresses them with the operand shifted up by 40 bits, the negative
+bias that undoes the sign flip, the byte time headroom and the rounding constant into a carry-save
+pair in the second, adds the part below the result's LSB in the third and the rest with that carry
+in the fourth, and saturates in the fifth. The increment unit recomputes the increment from the
+registers in every cycle. Its result reaches the lead counter five cycles after the write's PREADY
+and ``time_lt`` six cycles later, so LT takes a write exactly 11 cycles after its PREADY, and
+writes in quick succession take effect in the order and spacing of their PREADYs.
+
+``hfg_time_byte_scale`` runs the byte time unit in passes. A pass copies every byte time and the
+frequency word in its start cycle, shifts one port per cycle into the multiplier, collects the
+results and switches every port in the same cycle, ``N + 6`` cycles after the start. A byte time or
+frequency write during a pass marks the values stale, and the next pass starts as soon as the
+current one ends. The copy keeps every port of a pass on the same inputs, so a write never leaves
+ports on a mixture of old and new values. Update busy covers a written increment until LT takes it
+and every pass from its start to its switch.
+
+The conversion multiplier (``hfg_time_scale``) serves only the converter. It adds the copies
+selected by one radix-16 digit of the seconds difference to a carry-save pair in each of eight
+cycles, resolves the 84-bit pair in three 28-bit chunks with a registered carry and needs 13 cycles
+from issue to result. The converter samples LT and ToD of one cycle, has the multiplier form the
+seconds difference times 10^9 and adds the rest. It answers exactly 19 cycles after it takes a
+request.
 
 ``hfg_time_convert_arbiter`` shares the converter between ``hfg_regs`` and ``hfg_pon_sched``. It
 offers ready to one requester at a time and only while the converter is idle, gives a tie to the
@@ -666,3 +709,194 @@ Every control flop is reset. Data flops and RAMs are not, and no logic relies on
 contents, because the free list starts from its fill counter, the flow table from its valid bits
 and every queue from its count. Admission clears its counts and frame state, so the first accepted
 beat after reset starts an admitted frame.
+
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys on the formal build (``rtl/hfg_formal.f``), which has two ports, 16
+cells and four windows. Each property has its own folder in ``formal/`` with a ``.sby`` file and a
+harness that drives the units at their ports, and ``formal/common/`` holds the parts that several
+harnesses share, such as the time base and register models. ``make formal`` runs every proof in
+parallel, at most 540 s each, and prints one line per proof with its result, whether it is
+unbounded or bounded to a depth, and its run time. The target fails when a proof fails, times out,
+ends undecided or with an error, or when a property has no proof. A proof listed with its reason in
+``formal/known_failing.list`` still runs and is reported as ``KNOWN FAIL``, but does not fail the
+target. The guard-window proof is listed there, because it does not decide within the limit. ``make formal-faults`` applies
+the test bug of each row of ``formal/faults.tsv`` to a copy of the sources, runs that proof as a
+bounded check to the depth in the row, and fails unless every proof fails on its bug.
+
+Every property is also written as concurrent SVA in ``dv/checkers/hfg_formal_props_*.sv``. Each
+of these checkers is bound to its unit by its own bind file, and ``dv/checkers.f`` lists both, so
+every top-level test checks the properties at the large and small sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Kind
+     - Engine
+     - Seconds
+   * - ``cell_ownership``
+     - No cell is lost or duplicated
+     - Unbounded, 1-induction
+     - smtbmc bitwuzla
+     - 100
+   * - ``no_overlap``
+     - No two bookings on a port overlap
+     - Bounded, 12 cycles from reset
+     - smtbmc yices
+     - 142
+   * - ``min_latency/booking``
+     - Nothing is booked before its arrival plus the minimum latency
+     - Bounded, 11 cycles from reset
+     - smtbmc bitwuzla
+     - 231
+   * - ``min_latency/launch``
+     - No frame starts on TX before its booked start
+     - Unbounded, 1-induction
+     - smtbmc bitwuzla
+     - 95
+   * - ``guard_window``
+     - No best-effort frame enters a guarded window
+     - Bounded, 16 cycles from reset
+     - smtbmc yices
+     - undecided at 540
+   * - ``frame_once/mode``
+     - Every frame is forwarded or dropped exactly once (mode selector)
+     - Unbounded, 2-induction
+     - smtbmc bitwuzla
+     - 21
+   * - ``frame_once``
+     - Every frame is forwarded or dropped exactly once (mode selector and booker)
+     - Bounded, 15 cycles from reset
+     - smtbmc yices
+     - 116
+
+The seconds are those of ``make formal`` with eight proofs at a time on the build machine with
+little other load. Under full load from other jobs the same proofs took two to five times as long.
+
+Free list
+~~~~~~~~~
+
+The harness drives ``hfg_free_list`` with free allocation requests and releases. A release names a
+cell that the releasing side holds, no cell is released by two sides in one cycle, and a release
+is held until it is taken. The harness follows which cells are held and asserts that no cell is
+handed out while it is held, that every handout goes to exactly one writer, and that the free count
+equals the number of cells nobody holds. The lemmas place every free cell in exactly one place of
+the list (the offer register, the head or tail cache, a RAM word or the read in flight) or above
+the fill counter, and tie the cache and RAM pointers to their counts. With them the proof closes by
+1-induction, so it holds for every reachable state.
+
+Launch time
+~~~~~~~~~~~
+
+Nothing departs before its arrival time plus the minimum latency. The booking proofs show that the
+calendar books no start earlier than that, and this proof shows that the launcher never shows the
+first beat of a frame on TX before its booked start. The harness drives ``hfg_launcher`` with free
+departures, chunks, tap beats and MAC ready, and checks port 0 while the other port stays idle.
+Every launch port is the same module with the same parameters and the checked port has a free byte
+time, so the proof holds for every port. A departure reaches the launcher less
+than 2^21 ns before its start and less than 2^20 ns after it, and no departure is still queued
+2^24 ns after its start, because the MAC takes beats when idle and the cell buffer delivers chunks
+within the read lead. These bounds keep every wrap-aware compare well inside a quarter of the
+booking time range.
+
+The proof closes by 1-induction with these lemmas:
+
+- The queue count equals the pointer distance, and the head copy equals the slot at the head.
+- The compare flags of the head (past and near, taken from the stay or move compare) equal the
+  distance from now to the head's start.
+- A sticky late flag, in a slot or in the compare, is set only on a start that lies in the past.
+- A launch happens only when the next cycle's time has reached the head's start.
+- TX frame tracking agrees with the frame state and the output stage, and a first beat is shown for
+  the first time exactly one cycle after its launch.
+
+The fine compare on the low bits is checked by these lemmas, and the test bug that drops its sign
+bit fails the launch lemma.
+
+Frame outcome
+~~~~~~~~~~~~~
+
+Both harnesses drive the mode selector with free descriptors and tail records. They come in frame
+order per ingress port, and a descriptor comes only while the classifier holds an admission credit
+for the frame, so at most eight frames per ingress port lie between descriptor and freed context.
+
+``frame_once/mode`` drives ``hfg_mode_select`` alone, with free header results and free ready
+from the booker. It picks one frame at its descriptor and watches it until its tail record is
+taken. The frame must be granted cut-through at most once, and its tail must end it in exactly one
+outcome: the tail of a granted frame is neither requested nor dropped, and every other tail is
+requested or dropped. The lemmas keep the contexts of each port in frame order between the read and
+write pointers, tie the admission count to the context count, keep every frame that waits for its
+header result on its own undecided context, and keep the watched frame in its context, marked
+cut-through exactly when it was granted. The proof closes by 2-induction and is unbounded.
+
+``frame_once`` adds ``hfg_booker`` behind the mode selector and watches one frame by ingress port
+and sequence number from reset. The mode selector must end it in exactly one of a cut-through
+grant, a tail request or a drop, and only after its descriptor, and the booker must end a tail
+request that it took in exactly one booking or drop. The proof is bounded at 15 cycles from reset.
+Descriptors may come from cycle 5 on, so the bound holds a watched frame whose descriptor, decision
+five stages later, tail record and booking or drop all fall inside it, behind up to seven other
+frames of its ingress port, which fills its context queue. The bound does not reach a sequence
+number used a second time on one port (after 32 frames), nor booker queues that take longer than
+15 cycles to fill. For the mode selector these states are covered by ``frame_once/mode``, and for
+the booker only by the simulator checkers.
+
+Booker harness
+~~~~~~~~~~~~~~
+
+The booker proofs share ``hfg_formal_booker_bench``, which drives ``hfg_booker`` at its ports from
+free inputs. LT starts at zero and advances by a free increment near 2.353 ns, the byte time of
+each port lies between 0.25 and 1 ns, and the latency settings are free within the rules of the
+booking section. A request reaches the booker with its earliest time less than 2^17 ns ahead of
+now and less than 2^20 ns behind it, and the launcher takes no departure while the calendar has
+booked 2^20 ns ahead. No request comes in the first four cycles after reset, so the first one
+arrives in cycle 5. The first cut-through booking on a port is made in cycle 7, the next ones every
+two cycles after it, and the first store-and-forward booking in cycle 10.
+
+The bench also holds the lemmas of the induction proofs. They tie the next-free time to LT, keep
+one step at a time in the calendar and the departure count on the queue's own, and keep every
+queued request on its PTP adjustment. The counts and places of each ``hfg_ram_queue`` come from
+``hfg_formal_ram_queue_lemmas``, which is bound into the queue and read only by the induction
+proofs, so the bounded proofs read no queue internals.
+
+Booking overlap
+~~~~~~~~~~~~~~~
+
+``no_overlap`` remembers where the last booking on each port ends and asserts that the next one
+starts no earlier. It is bounded at 12 cycles from reset with yices. The bound holds the first
+three bookings on each port, cut-through and store-and-forward, at free request times, lengths,
+byte times and settings, so every order of a booking against a next-free time set by an earlier
+booking is reached. It does not reach a full queue, a late queue head (2^17 ns after its push) or a
+best-effort request held by a window, which the booker testbench covers. The 2-induction
+``no_overlap_induction`` proves the same property with the lemmas, but it did not decide within
+25 minutes, so it runs only with ``formal/run.py --long``.
+
+Booking latency
+~~~~~~~~~~~~~~~
+
+``min_latency/booking`` asserts that a store-and-forward booking starts no earlier than now plus
+the minimum latency and no earlier than the earliest time of its request, and that a cut-through
+booking starts exactly at the earliest time of its header request while the launcher still has its
+set-up time. It is bounded at 11 cycles from reset with bitwuzla, which holds the first two
+cut-through bookings and the first store-and-forward booking on each port. Its limits and its
+induction (``booking_induction``) are those of the overlap proof.
+
+Guarded windows
+~~~~~~~~~~~~~~~
+
+``guard_window`` writes one window table per port, commits it once with its base time less than
+2^24 ns ahead and a cycle time of at least 2^21 ns, and keeps its own copy of the windows of the
+cycle that now lies in and of the cycles on either side. Every best-effort booking made while the
+table is in force must end before the start of each window less the guard band and one period, or
+start at or after its end. The commit walk and the first two window reads take until cycle 12, so
+the first best-effort booking against the table is made in cycle 14.
+
+The proof is bounded at 16 cycles from reset with yices, so it holds only the bookings of cycles 14
+and 15, the first ones against a newly committed table. It does not reach a window that the tracker
+has passed, a second commit or a held best-effort request, which the booker testbench and the
+top-level window tests cover. It does not decide within the CI budget at this depth (cycle 14 alone
+took the solver more than 10 minutes), so it is listed in ``formal/known_failing.list`` and
+``make formal`` reports it as a known failure. An unbounded proof needs
+lemmas that tie the tracker's windows and the window check's bounds to the committed table, and
+these are not written yet.

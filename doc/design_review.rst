@@ -2,9 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before the RTL was written, by reviewers who had not written it and
-who worked concrete cases through it. A second reading of the plan added cases 11 to 15, and a code review of
-the RTL added cases 16 to 25. Each row
-gives the failing case, its severity, the fix now in the design (or the reason for none) and the
+who worked concrete cases through it. A second reading of the plan added cases 11 to 15, a code
+review of the RTL added cases 16 to 25, and a review of the time base, aging and testbench model
+added cases 26 to 30. Each row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it. Test names are those of ``dv/tests.list``.
 
 .. list-table::
@@ -76,8 +76,9 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
      - serious
      - The time base keeps every port's byte time scaled by the frequency word, rounded up, and
        recomputes it when the frequency word or a byte time changes.
-     - ``regs_unit`` (scaled byte time after a frequency word change); ``top_correction``
-       (frequency word swept over +-200 ppm with the ports idle at each change, 95 % load between)
+     - ``regs_unit`` (scaled byte time after a frequency word change); ``top_correction`` and
+       ``small_correction`` (frequency word swept over +-200 ppm under 95 % load, every booked slot
+       checked against the wire)
    * - 8
      - Before an admin table switch the window test saw only old windows, so a best-effort jumbo
        booked just before the switch took part of the first new window.
@@ -227,3 +228,58 @@ test or run that covers it. Test names are those of ``dv/tests.list``.
        staging frame tables were halved. Staging data and flow keys stay in flops because they need
        more than one read per cycle.
      - ``make synth`` per unit, figures in the README
+   * - 26
+     - A write of ``TIME_FREQ`` reached LT after a delay that depended on the jobs queued on one
+       shared multiplier, up to 13 x (N + 2) + 9 cycles. One cycle at 200 ppm is about 30 LSBs of
+       a correction, so no model could predict a residence time that spans a change within one LSB.
+     - serious
+     - The increment has its own pipelined multiplier and takes effect exactly 11 cycles after the
+       write's PREADY. The scaled byte times are recomputed in passes on a second pipelined
+       multiplier, and every port switches N + 6 cycles after a pass starts. Conversions use the
+       old multiplier alone.
+     - ``regs_unit`` (LT, scaled byte times and update busy compared in every cycle, for single,
+       back-to-back and conversion-overlapped writes); ``top_correction`` and
+       ``small_correction`` (over 800 event messages whose residence spans a change)
+   * - 27
+     - A frame booked with the scaled byte time of one frequency word and sent after a rise of the
+       word was longer on the wire than its booking, and the shortfall of back-to-back bookings
+       added up until a PTP event frame met a busy MAC.
+     - serious
+     - Bookings use the byte time scaled by ``F + 2^29``, which covers any rise of ``F`` of up to
+       2^29 (488 ppm) within half the booking range. The specification states that limit for
+       software, which any sweep within +-200 ppm keeps.
+     - ``top_correction`` and ``small_correction`` (every booked slot against the wire at the
+       frequency in effect, every event frame checked to meet an idle MAC)
+   * - 28
+     - A departure that waited more than about 201 ms in the calendar's departure queue compared
+       as up to 67 ms ahead when the launcher took it, so a port whose MAC had stalled for long
+       then sat idle for up to 67 ms.
+     - serious
+     - The departure queue is aged like the request queues. A departure is marked once bit 25 of
+       LT's nanoseconds has changed five times since its booking, and a marked departure reaches
+       the launcher due at once. A test-only parameter of ``hfg_top`` narrows the booking time so
+       that a simulation can stall a MAC past half the range.
+     - ``booker_unit`` (six departures held while LT moves 235 ms); ``top_tx_stall_long`` (a TX MAC
+       held for five sixths of the narrowed booking range, every held frame out within the
+       minimum latency after the stall)
+   * - 29
+     - In the booker at 425 MHz and the slow corner, a calendar's push decision drove the departure
+       queue's RAM write, address and fill count in one cycle and missed the clock by 23 ps.
+     - moderate
+     - The departure queue writes its RAM pair one cycle after the push, the calendar counts
+       departures from the push and pop of the previous cycle, and the aging registers its head
+       mark. These paths are gone, but the booker still misses the clock on other paths.
+     - ``make synth UNIT=hfg_booker`` (misses by 33 ps on the intake stage and request queue
+       counts, listed in the README); ``booker_unit`` and the top-level tests
+   * - 30
+     - A frame's admission credit came back when the mode selector took its tail record, which
+       depends on the lookup backlog, the booking handshake and the release order. A model written
+       from the specification could only bound ``ADMIT_DROP``, and runts could be checked only as
+       a sum per port.
+     - moderate
+     - A frame with a complete key stays in flight until exactly ``8 x N + 8`` cycles after its
+       last beat, and a runt until one cycle after it. A context freed later holds the credit
+       back, and the admission checker flags it. The specification gives each short frame exactly
+       one counter.
+     - ``rx_admit_unit`` (contexts freed late on purpose); ``top_admit_fill`` (every refused frame
+       predicted); ``top_runts`` (each counter predicted per port)

@@ -258,27 +258,59 @@ up, and saturated at 2^44 - 1. ``F`` = 219,902,326 is +200 ppm. The rounding err
 2^-41 ns per cycle, so LT stays within 0.1 ns of ``M x (1 + F x 2^-40)`` times the cycle count for
 more than 10^11 cycles. ``TIME_INCR_EFF_LO`` and ``TIME_INCR_EFF_HI`` show ``I``.
 
-A write of ``TIME_INCR_NS`` or ``TIME_FREQ`` starts a recomputation on a shared multiplier, which
-needs 13 cycles per job. A write of ``TIME_FREQ`` also recomputes every scaled byte time, so its
-last result is ready at most 13 x (N + 2) + 2 cycles after the write. The new increment reaches LT
-within seven cycles of its result, and the ToD takes it in the same cycle as LT. Until then LT
-advances by the previous increment. ``TIME_STATUS.UPDATE_BUSY`` stays set until every job is done.
-A write that arrives while its own job runs queues the job again, so the last written value always
-wins.
+The increment has a pipelined multiplier of its own, so no other traffic moves its timing. If a
+write of ``TIME_INCR_NS`` or ``TIME_FREQ`` has its PREADY in cycle ``p``, the increment computed
+from the new value is in effect from cycle ``p + 11``. With ``I(c)`` the increment in effect in
+cycle ``c``, LT and the ToD (between loads and steps) advance as
+
+    LT(c) = LT(c - 1) + I(c)
+
+at 2^-40 ns, where ``I(c)`` is computed from ``M`` and ``F`` as they are after every write whose
+PREADY is in cycle ``c - 11`` or earlier. In the cycle of a change LT is therefore the previous
+LT plus the new increment, and ``mac_lt`` and ``SNAP_LT`` show it truncated to their fractions.
+Every write takes its own place in the pipeline, so writes in consecutive APB transfers take effect
+the same number of cycles apart as their PREADYs and the last written value wins.
+``TIME_INCR_EFF_LO`` and ``TIME_INCR_EFF_HI`` show the new increment from cycle ``p + 5``.
 
 Scaled byte times
 ~~~~~~~~~~~~~~~~~
 
 Each port has a byte time ``B`` (``PORT_BYTE_TIME``, unit 2^-40 ns). The MAC line clocks are
-derived from the block's own reference, so a byte lasts ``B`` scaled by the frequency word in LT.
-The block keeps the scaled byte time
+derived from the block's own reference, so a byte lasts ``B x (1 + F x 2^-40)`` in LT. Bookings
+use the scaled byte time
 
-    B' = B + ceil(B x F / 2^40)
+    B' = B + ceil(B x (F + 2^29) / 2^40)
 
-rounded up at 2^-40 ns and saturated at 2^40 - 1, and shows it in ``PORT_SCALED``. Every booking
-uses ``B'``, so a booking is never shorter than the frame on the wire. A byte time write queues one
-multiplier job for its port. Until the job is done, the block keeps using the previous scaled
-value. For a MAC with a free-running clock, program ``B`` long by the MAC's tolerance.
+saturated at 2^40 - 1, which ``PORT_SCALED`` shows. The added 2^29 (488 ppm) is a headroom that
+keeps a booking at least as long as its frame on the wire when ``F`` rises after the booking is
+made. For a MAC with a free-running clock, program ``B`` long by the MAC's tolerance.
+
+All scaled byte times are recomputed together in a pass on a second pipelined multiplier, which
+serves nothing else. A pass starts in cycle ``s`` when no pass is running and either a write
+of ``TIME_FREQ`` or ``PORT_BYTE_TIME_HI`` has its PREADY in cycle ``s`` or such a write had its
+PREADY while the previous pass was running. The pass takes ``B`` of every port and ``F`` as they
+are in cycle ``s``, runs in cycles ``s + 1`` to ``s + N + 5``, and every port uses the new ``B'``
+from cycle ``s + N + 6``. A write while no pass runs therefore takes effect ``N + 6`` cycles after
+its PREADY (15, 11 or 8 cycles in the large, small or formal build), and a write during a pass
+waits for the next one. Until a pass ends, every port keeps its previous ``B'``. A booking takes
+``B'`` in the cycle stated under Booking rules.
+
+Conversions, window commits and PON commits never move any of these cycles.
+
+Frequency changes under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A booking made with ``B'`` of frequency word ``F0`` is at least as long as its frame on the wire
+while ``F`` stays at or below ``F0 + 2^29``, because every byte is then booked at least as long as
+it lasts. The next booking, and a PTP event frame behind it, then finds the MAC idle at its start,
+however long the chain of bookings before it. You must keep this rule:
+
+* ``F`` never exceeds by more than 2^29 any value that it had in the previous 134 ms (half the
+  booking time range).
+
+Any sequence of writes within a band of 2^29, such as +-200 ppm (a band of 0.82 x 2^29), keeps
+the rule at any rate. A lower ``F`` only shortens the frames on the wire. Raise ``B`` of a port
+only while the port has no booking ahead of it, for example while it is disabled and empty.
 
 ToD rollover, load and step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -305,9 +337,8 @@ ToD of one cycle (``L`` and ``T``) and returns
 modulo 2^48 ns, exact at 2^-32 ns, in the ``CONV_LT`` registers. The seconds difference
 ``X.sec - T.sec`` must fit a signed 32-bit number. Otherwise ``TIME_STATUS.CONVERT_ERROR`` and the
 sticky error ``CONVERT_RANGE`` are set and the result is zero. ``TIME_STATUS.CONVERT_DONE`` is set
-19 cycles after the converter takes the request, plus up to 13 cycles for every multiplier job
-served before it. A load or step between the sample and the use of the result moves ToD against
-LT, so convert base times after a step.
+19 cycles after the converter takes the request. A load or step between the sample and the use of
+the result moves ToD against LT, so convert base times after a step.
 
 The same converter turns the base times of window commits and PON patterns into LT, one request
 at a time. The register block, with its software conversions and window commits, and the PON
@@ -341,7 +372,7 @@ ingress count on the ingress port, and counters marked egress on the egress port
    * - eight frames of the ingress port in flight at the first beat (see Admission)
      - ignored whole
      - ``ADMIT_DROP`` (ingress)
-   * - last beat before the flow key is complete
+   * - last beat before the flow key is complete (see Runts)
      - dropped at its last beat
      - ``RUNT_DROP`` (ingress)
    * - descriptor without a hit (no entry matches, or the header queue overflowed)
@@ -395,21 +426,65 @@ Admission
 ~~~~~~~~~
 
 Each ingress port admits a frame at its first beat while fewer than eight frames of the port are in
-flight. A frame is in flight from the cycle its first beat is accepted until its tail outcome is
-decided, and a frame admitted in cycle ``c`` counts from cycle ``c + 1``. A frame that finds eight
-frames in flight is ignored whole. It gets no sequence number, no lookup and no cell, and it is
-counted once in ``ADMIT_DROP``, one cycle after its first beat. Its beats are still accepted, and
-it is counted in ``RX_FRAMES``, ``RX_BYTES`` and ``FCS_ERRORS`` like any received frame.
+flight. A frame admitted in cycle ``c`` is in flight from cycle ``c + 1``. When it leaves flight
+depends only on its last beat, accepted in cycle ``L``, and on whether it is a runt:
 
-A frame whose last beat comes before its flow key is complete (see Parsing) is a runt. It is
-dropped at its last beat. It gets no sequence number, no descriptor and no cell, and it is counted
-once in ``RUNT_DROP``, one cycle after its last beat. A runt stops counting as in flight two cycles
-after its last beat, so a frame that starts then is admitted if nothing else holds its port.
+.. list-table::
+   :header-rows: 1
 
-A frame leaves flight a few tens of cycles after its last beat, so frames of 64 bytes or more at
-25 Gb/s are not refused. Frames with a complete
-key that arrive faster than one per ``N`` cycles can fill the eight places of their port, and the
-next frame of the port is then refused until one leaves.
+   * - Frame
+     - Last cycle in flight
+   * - runt
+     - ``L + 1``
+   * - any other admitted frame, whatever its outcome
+     - ``L + H - 1``
+
+The hold ``H`` is ``8 x N + 8`` cycles (80, 48 and 24 in the large, small and formal builds). The
+count that decides a first beat in cycle ``t`` holds every frame of the port that is in flight in
+cycle ``t`` by this table. Reset ends the flight of every frame.
+
+A frame that finds eight frames in flight is refused and ignored whole. It gets no sequence number,
+no lookup and no cell, it is never in flight, and it is counted once in ``ADMIT_DROP``, one cycle
+after its first beat. Its beats are still accepted, and it is counted in ``RX_FRAMES``, ``RX_BYTES``
+and ``FCS_ERRORS`` like any received frame.
+
+Frames of 64 bytes or more at 25 Gb/s arrive at most one per 11.4 cycles, so they are never
+refused. Shorter or faster frames can fill the eight places of their port.
+
+Runts
+^^^^^
+
+A runt is a frame whose last beat comes before its flow key is complete (see Parsing). That is a
+frame of fewer than 14 bytes, or fewer than 18 bytes when bytes 12 and 13 hold 0x8100 or 0x88A8,
+or fewer than 22 bytes when bytes 16 and 17 then hold 0x8100 as well. A runt is dropped at its last
+beat. It gets no sequence number, no descriptor and no cell, and it is counted once in
+``RUNT_DROP``, one cycle after its last beat.
+
+A frame under 64 bytes with a complete key is not a runt in this sense. It takes the first row of
+the outcome table that applies, so every frame under 64 bytes is counted in exactly one of the
+counters below. ``FCS_ERRORS`` and ``NO_CELL_DROP`` count it as well where they apply.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame under 64 bytes
+     - Counter of the ingress port
+   * - refused at its first beat, runt or not
+     - ``ADMIT_DROP``
+   * - admitted runt
+     - ``RUNT_DROP``, one cycle after its last beat
+   * - key complete, overflow frame of its header queue or no entry matches
+     - ``LOOKUP_MISS``
+   * - key complete, flow mode drop
+     - ``FLOW_DROP``
+   * - key complete, egress disabled or best-effort below the reserve
+     - ``DISABLED_DROP`` or ``RESERVE_DROP``
+   * - key complete, granted cut-through
+     - ``CUT_THROUGH``
+   * - key complete, FCS error flag on its last beat
+     - ``FCS_DROP``
+   * - key complete, otherwise
+     - ``RUNT_DROP``, at its tail
 
 Parsing
 ~~~~~~~
@@ -453,7 +528,7 @@ The parser applies these rules:
 
 The flow key is ``{ingress port, DA, outer VID, EtherType}``, with a VID of 0 for an untagged frame.
 A frame whose last beat comes before its key is complete is a runt and is dropped at once (see
-Admission). If a frame ends inside its correctionField, the missing bytes count as zero.
+Runts). If a frame ends inside its correctionField, the missing bytes count as zero.
 
 Flow lookup
 ~~~~~~~~~~~
@@ -486,7 +561,9 @@ behavior stated under Ports. Frames of 64 bytes or more at 25 Gb/s arrive at mos
 so in normal traffic a port never waits behind itself. Faster frames (fragments, or back-to-back
 frames at the full rate of the interface) wait in a queue of four header records per port. A frame
 whose port holds four records, or still has earlier overflow frames waiting, in the cycle of the
-beat that completes its key becomes an overflow frame. It keeps its place in frame order and gets a
+beat that completes its key becomes an overflow frame. A record is held from the cycle after the beat that
+completes its key to the cycle before its descriptor. An overflow frame waits from the cycle after
+that beat to three cycles before its descriptor. It keeps its place in frame order and gets a
 descriptor without a hit, so it is dropped and counted in ``LOOKUP_MISS``. Every admitted frame
 that is not a runt gets exactly one descriptor, because admission bounds the overflow frames.
 
@@ -756,29 +833,103 @@ Queues
      - 4
      - the calendar takes no tail request
 
-A calendar drops a frame in the cycle it takes the frame's tail request, when the queue of the
-frame's class and the requests of that class in the calendar's two intake stages already number 32.
-The frame is counted in ``QUEUE_FULL_DROP`` of its egress and its cells are released. The calendar
-books its queued requests one every two cycles (a best-effort request at most every third cycle)
-while the departure queue has room, and a best-effort head that waits out a window holds the
-best-effort queue behind it. So a request queue fills only while 128 departures wait for the
-launcher, which holds four more and sends one, or while best-effort requests wait out a window. An
-egress holds up to 133 booked frames and 32 waiting requests of each class before it drops a frame.
-At an egress load of at most 100 %, this covers short frames that arrive at line rate for as long
-as one 9,600-byte frame takes to leave (about 110 frames of 64 bytes).
+A calendar takes at most one tail request per cycle. When several ingress ports present a tail
+request for its port, it takes them in round-robin order, starting at the ingress port after the
+one it took last, so a request waits at most ``N - 1`` cycles. The calendar decides in the cycle it
+takes a tail request whether the frame is queued or dropped, so requests that arrive together are
+judged one after the other, each against the queues as they stand in its own cycle.
+
+A frame is dropped when the requests of its class already number 32. These are the requests in the
+class queue and those in the calendar's two intake stages. A protected request counts until the
+cycle after its booking starts, and a best-effort request until the cycle after it is booked or
+dropped, so a best-effort request that waits out a window keeps its place. A dropped frame is
+counted in ``QUEUE_FULL_DROP`` of its egress and its cells are released.
+
+The departure queue counts as full when the departures in it and a booking in the calendar's last
+step number 128. A departure leaves the queue in the cycle the launcher takes it. The launcher of a
+port holds four departures, each from the cycle it takes it until the MAC has taken the frame's last
+beat or the frame is dropped. The calendar books its queued requests one every two cycles (a
+best-effort request at most every third cycle) while the departure queue has room, and a
+best-effort head that waits out a window holds the best-effort queue behind it. So a request queue
+fills only while the departure queue is full or while best-effort requests wait out a window.
+
+While a TX MAC holds ``tx_tready`` low, its port fills in this order:
+
+#. the launcher, with four frames, including a frame whose transfer the stall interrupted,
+#. the departure queue, with 128 frames,
+#. each request queue, with 32 frames.
 
 A header request that finds the departure queue full is not taken and is refused, so its frame
-continues as store-and-forward. While a TX MAC holds ``tx_tready`` low, the launcher's queue, then
-the departure queue and then the request queues of its port fill, and from then on every frame to
-the port is dropped at its tail until the MAC takes frames again.
+continues as store-and-forward and later sends a tail request. From then on every tail request to
+the port is dropped until the MAC takes frames again. An egress therefore holds 132 booked frames
+and 32 waiting requests of each class before it drops a frame. At an egress load of at most 100 %,
+this covers short frames that arrive at line rate for as long as one 9,600-byte frame takes to
+leave (about 110 frames of 64 bytes).
 
-A request can wait in its queue for as long as the MAC holds TX. Booking times are compared
-wrap-aware over the 2^28 ns booking range, so a time more than half the range (134 ms) in the past
-could pass for a future one. The calendar therefore keeps a time once passed as passed. A queued
-request whose earliest time has passed is booked by the rules above with ``now`` in place of
-``earliest``, however long it has waited. A held best-effort request is released once its window
-end is reached and stays released, and it meets its no-gap deadline once LT reaches it, however
-long it is held after that.
+A request can wait in its queue, and a departure in the departure queue, for as long as the MAC
+holds TX. Booking times are compared wrap-aware over the 2^28 ns booking range, so a time more than
+half the range (134 ms) in the past could pass for a future one. The calendar therefore keeps a time
+once passed as passed:
+
+* A queued request whose earliest time has passed is booked by the rules above with ``now`` in
+  place of ``earliest``, however long it has waited.
+* A held best-effort request is released once its window end is reached and stays released, and
+  it meets its no-gap deadline once LT reaches it, however long it is held after that.
+* A departure that has waited in the departure queue for more than half the booking range is
+  handed to the launcher with its start, and a guard limit that can fire, just behind LT. It is
+  then due at once, and a best-effort frame with a window ahead is dropped at its guard limit and
+  counted as under Launch. The departure is marked after its wait has crossed bit 25 of LT's
+  nanoseconds five times, which is more than 134 ms and at most 168 ms after it was booked.
+
+Because every start lies less than a quarter of the range ahead of its booking, and every guard
+limit that can fire less than a quarter of the range after its start, a marked departure has
+passed both. No departure of any age is taken as a future time.
+
+Test-only booking width
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``hfg_top`` has one parameter, ``BOOK_NS_W``, the width in bits of the booking time's nanoseconds.
+It exists for simulation only, and a product must keep its default of 28. A smaller value makes
+every booking time wrap at 2^BOOK_NS_W ns, so a testbench can hold a TX MAC for longer than half
+the booking range in reasonable time. Values from 21 to 28 elaborate, and 22 is the value for
+tests. Every range above then scales with the width:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``BOOK_NS_W``
+     - 28
+     - 22
+   * - booking range
+     - 2^BOOK_NS_W ns
+     - 268 ms
+     - 4.19 ms
+   * - half the range, where a plain compare turns a past time into a future one
+     - 2^(BOOK_NS_W - 1) ns
+     - 134 ms
+     - 2.10 ms
+   * - quarter of the range, the largest lead the launcher takes as ahead
+     - 2^(BOOK_NS_W - 2) ns
+     - 67.1 ms
+     - 1.05 ms
+   * - three quarters of the range, where the launcher's compare alone would fail
+     - 3 x 2^(BOOK_NS_W - 2) ns
+     - 201 ms
+     - 3.15 ms
+   * - a departure is marked passed, after a wait in the departure queue of
+     - 4 to 5 x 2^(BOOK_NS_W - 3) ns
+     - 134 to 168 ms
+     - 2.10 to 2.62 ms
+   * - bit of LT's nanoseconds whose changes age a departure
+     - ``BOOK_NS_W - 3``
+     - 25
+     - 19
+
+The aging of queued requests keeps its tick of 2^16 ns at every width. With a narrow width, keep
+every booking and window base less than a quarter of the range ahead of LT, and window cycle times
+below 2^(BOOK_NS_W - 3) ns (524 us at 22). At 25GbE with the reset registers, 132 frames of 9,600
+bytes are booked at most 410 us ahead.
 
 Protected windows
 ~~~~~~~~~~~~~~~~~
@@ -999,7 +1150,8 @@ however long the MAC holds TX. So after a long stall every held frame is due at 
 best-effort frame whose guard limit passed is dropped, not sent into a window. The launcher takes a
 time that lies a quarter of the booking time range (2^26 ns, 67.1 ms) or more ahead of LT as
 passed, because no booking lies that far ahead. A departure that reaches the launcher less than
-three quarters of the range (201 ms) after its start is therefore judged correctly. A guard limit
+three quarters of the range (201 ms) after its start is therefore judged correctly, and one that
+waited longer in the departure queue reaches the launcher already due (see Queues). A guard limit
 that lies a quarter of the range or more after its start is the open limit of a protected booking
 or of a best-effort booking with no window ahead, and never drops a frame.
 
@@ -1425,8 +1577,10 @@ once. Both registers read the active increment. These writes are refused with PS
 * ``TIME_COMMAND`` with load and step together,
 * ``TIME_COMMAND`` with convert while a conversion is busy.
 
-Convert clears ``TIME_STATUS`` bits 2 and 3 and starts a conversion. Update busy is set while a
-recomputation of the effective increment or of a scaled byte time is pending or running.
+Convert clears ``TIME_STATUS`` bits 2 and 3 and starts a conversion. Update busy is set in cycle
+``c`` if a write of ``TIME_INCR_NS`` or ``TIME_FREQ`` had its PREADY in cycles ``c - 10`` to ``c``,
+or if a byte time pass starts or runs in cycle ``c``. A read of ``TIME_STATUS`` shows the cycle
+before its PREADY, so a read that returns update busy clear follows every earlier write's change.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -1469,7 +1623,7 @@ Port ``p`` (0 to ``N - 1``) has a block at 0x0200 + ``p`` x 0x20.
    * - +0x14
      - ``PORT_SCALED_LO``
      - RO
-     - 0xEB85_1EB9
+     - 0xF5C2_8F5D
      - scaled byte time [31:0]
    * - +0x18
      - ``PORT_SCALED_HI``
@@ -1479,7 +1633,7 @@ Port ``p`` (0 to ``N - 1``) has a block at 0x0200 + ``p`` x 0x20.
 
 The reset byte time is 0.32 ns (25GbE) rounded up at 2^-40 ns. A write to ``PORT_BYTE_TIME_LO`` is
 held until ``PORT_BYTE_TIME_HI`` of the same port is written, which takes both words at once and
-starts the recomputation of the scaled byte time. Both registers read the active value. The
+starts a byte time pass (see Scaled byte times). Both registers read the active value. The
 latencies give the fixed delay between the SFD on the wire and the MAC client interface, and are
 used only in the correctionField.
 
