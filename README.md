@@ -102,10 +102,11 @@ targets are the requirements' figures.
 | Refused frames at eight frames in flight per ingress, 2,808 frames | each refusal predicted | 421 of 864 good frames missing from TX, exactly the predicted ones, 0 errors | `make test TESTS=top_admit_fill` |
 | Mutants, 30 one-line faults drawn over every unit | each killed, proved equivalent or waived (at most two) | 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Proofs at two ports, 16 cells and four windows | every property decided | six of seven proofs pass, three of them unbounded; the guard-window proof is undecided (table in `doc/design.rst`) | `make formal` |
+| Large build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | missed by 4 ps, on a booker path into the window tracker; 1,396,046 cells, 292,282 registers, 493,291 um2 | `make synth` |
 | Large build, each unit synthesized alone, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | the booker misses by 33 ps, every other unit meets it; 293,269 registers and 1,417,307 cells in all (table below) | `make synth UNIT=<module>` |
 
-The synthesis figures are synthesis's own estimate of the layout. The whole large and small builds
-have not been synthesized, placed or routed with the units as they stand. Each unit of the large
+The synthesis figures are synthesis's own estimate of the layout. The whole small build has not
+been synthesized with the units as they stand, and neither build has been placed or routed. Each unit of the large
 build, synthesized alone under the same constraints, gives these figures. The booker, time base and
 admission rows were measured after their latest changes, the other rows before them on unchanged
 RTL.
@@ -141,8 +142,8 @@ not fail `make test`.
 - The large build misses 425 MHz in the synthesis estimate. Synthesized alone, the booker misses by
   33 ps on the intake stage, the request queue counts and the tracker's switch offset, after the
   departure queue's fill count was taken off the critical path. Every other unit meets the clock.
-  The whole large build has not been synthesized with the units as they stand, because the run
-  needs more memory than was free beside the other jobs.
+  The whole large build misses by 4 ps, on a path from the booker's guard period register into a
+  window tracker (`make synth`). The whole small build has not been synthesized again.
 - The guard-window proof (no best-effort frame enters a guarded window) is undecided within the
   limit of `make formal` and is listed in `formal/known_failing.list`. Its bounded form reaches the
   first booking against an active table only at step 14, and no lemmas for an unbounded proof are
