@@ -89,6 +89,7 @@ module hfg_booker
   fine_t          [          1:0]                header_finish;
   duration_t      [          1:0]                header_duration;
   duration_t                                     first_duration;
+  duration_pair_t                                first_words;
 
   // Calendar outputs
   logic           [NUM_PORTS-1:0]                take_first;
@@ -115,10 +116,10 @@ module hfg_booker
       horizon_q <= '0;
       horizon_ptp_q <= '0;
     end else begin
-      gap_q <= time_booker_period + latency_to_bt(regs_booker_config.ptp_margin);
+      gap_q <= bt_sum(time_booker_period, latency_to_bt(regs_booker_config.ptp_margin));
       setup_horizon_q <= time_booker_setup + latency_to_bt(regs_booker_config.min_latency);
       horizon_q <= setup_horizon_q;
-      horizon_ptp_q <= setup_horizon_q - gap_q;
+      horizon_ptp_q <= bt_difference(setup_horizon_q, gap_q);
     end
   end
 
@@ -129,7 +130,7 @@ module hfg_booker
       past_ptp_q <= '0;
     end else begin
       past_q <= time_booker_now;
-      past_ptp_q <= time_booker_now - gap_q;
+      past_ptp_q <= bt_difference(time_booker_now, gap_q);
     end
   end
 
@@ -140,7 +141,7 @@ module hfg_booker
       guard_period_q <= '0;
     end else begin
       guard_q <= latency_to_bt(regs_booker_config.guard_band);
-      guard_period_q <= latency_to_bt(regs_booker_config.guard_band) + time_booker_period;
+      guard_period_q <= bt_sum(latency_to_bt(regs_booker_config.guard_band), time_booker_period);
     end
   end
 
@@ -177,8 +178,9 @@ module hfg_booker
     end
   end
 
-  assign header_departure_adjusted = mode_booker_header.status.ptp_event ?
-      mode_booker_header.earliest - gap_q : mode_booker_header.earliest;
+  assign header_departure_adjusted = mode_booker_header.status.ptp_event ? bt_difference(
+      mode_booker_header.earliest, gap_q
+  ) : mode_booker_header.earliest;
 
   // Offer a header in its first two cycles, unless the launcher could no longer meet it
   assign header_offer[0].valid = mode_booker_header_valid && !book_before(
@@ -233,13 +235,12 @@ module hfg_booker
   end
 
   assign first_duration = duration_sum(header_first_q.products, header_first_q.overhead_time);
+  assign first_words = duration_fold(header_first_q.products, header_first_q.overhead_time);
 
   always_ff @(posedge clk) begin
     if (first_valid_q) begin
-      header_second_q.request <= header_first_q.request;
-      header_second_q.finish <= bt_to_fine(
-          header_first_q.request.earliest
-      ) + fine_t'(first_duration);
+      header_second_q.request  <= header_first_q.request;
+      header_second_q.finish   <= fine_time_words_sum(header_first_q.request.earliest, first_words);
       header_second_q.duration <= first_duration;
     end
   end

@@ -156,19 +156,103 @@ package hfg_booker_pkg;
     return product;
   endfunction
 
-  // Sum the slice products and the overhead time
-  function automatic duration_t duration_sum(products_t products, overhead_time_t overhead_time);
-    duration_t sum;
-    sum = duration_t'(overhead_time.sum) + duration_t'(overhead_time.carry);
-    for (int unsigned slice = 0; slice < SLICES; slice++) begin
-      sum = sum + (duration_t'(products[slice]) << (slice * SLICE_W));
-    end
-    return sum;
-  endfunction
-
   // Booking time widened to 2^-40 ns
   function automatic fine_t bt_to_fine(bt_t value);
     return {value, RESIDUE_W'(0)};
+  endfunction
+
+  // Sum in carry-select segments, each formed for either carry and chosen by the one below
+  // Synthesis builds a plain sum as one carry chain, which is too slow at these widths.
+  localparam int unsigned SEGMENT_W = 17;
+  localparam int unsigned SEGMENTS = (FINE_W + SEGMENT_W - 1) / SEGMENT_W;
+  typedef logic [SEGMENTS*SEGMENT_W-1:0] segmented_t;
+
+  function automatic fine_t fine_add(fine_t a, fine_t b, logic carry_in);
+    segmented_t               a_wide;
+    segmented_t               b_wide;
+    segmented_t               total;
+    logic                     carry;
+    logic       [SEGMENT_W:0] plain;
+    logic       [SEGMENT_W:0] raised;
+    a_wide = segmented_t'(a);
+    b_wide = segmented_t'(b);
+    total  = '0;
+    carry  = carry_in;
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+      plain = {1'b0, a_wide[segment*SEGMENT_W+:SEGMENT_W]} +
+          {1'b0, b_wide[segment*SEGMENT_W+:SEGMENT_W]};
+      raised = {1'b0, a_wide[segment*SEGMENT_W+:SEGMENT_W]} +
+          {1'b0, b_wide[segment*SEGMENT_W+:SEGMENT_W]} + 1'b1;
+      total[segment*SEGMENT_W+:SEGMENT_W] = carry ? raised[SEGMENT_W-1:0] : plain[SEGMENT_W-1:0];
+      carry = carry ? raised[SEGMENT_W] : plain[SEGMENT_W];
+    end
+    return fine_t'(total);
+  endfunction
+
+  // Booking time sum and difference
+  function automatic bt_t bt_sum(bt_t a, bt_t b);
+    return bt_t'(fine_add(fine_t'(a), fine_t'(b), 1'b0));
+  endfunction
+
+  function automatic bt_t bt_difference(bt_t a, bt_t b);
+    bt_t inverted;
+    inverted = ~b;
+    return bt_t'(fine_add(fine_t'(a), fine_t'(inverted), 1'b1));
+  endfunction
+
+  // Booking time less a duration at 2^-40 ns
+  function automatic fine_t fine_time_difference(bt_t time_value, duration_t duration);
+    return fine_add(bt_to_fine(time_value), ~fine_t'(duration), 1'b1);
+  endfunction
+
+  // Booking time plus a duration at 2^-40 ns, below which the time has no bits to carry into
+  function automatic fine_t fine_time_sum(bt_t time_value, duration_t duration);
+    bt_t duration_high;
+    duration_high = bt_t'(duration >> RESIDUE_W);
+    return {bt_sum(time_value, duration_high), duration[RESIDUE_W-1:0]};
+  endfunction
+
+  // Duration held as a sum and a carry word whose total is the duration
+  // Every duration is below 2^DURATION_W, so no carry leaves the words.
+  typedef struct packed {
+    duration_t sum;
+    duration_t carry;
+  } duration_pair_t;
+
+  // Fold the slice products and the overhead time to two words
+  function automatic duration_pair_t duration_fold(products_t products,
+                                                   overhead_time_t overhead_time);
+    duration_pair_t words;
+    duration_t      word;
+    duration_t      folded_sum;
+    words.sum   = duration_t'(overhead_time.sum);
+    words.carry = duration_t'(overhead_time.carry);
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      word = duration_t'(products[slice]) << (slice * SLICE_W);
+      folded_sum = words.sum ^ words.carry ^ word;
+      words.carry = ((words.sum & words.carry) | (words.sum & word) | (words.carry & word)) << 1;
+      words.sum = folded_sum;
+    end
+    return words;
+  endfunction
+
+  // Sum the slice products and the overhead time
+  function automatic duration_t duration_sum(products_t products, overhead_time_t overhead_time);
+    duration_pair_t words;
+    words = duration_fold(products, overhead_time);
+    return duration_t'(fine_add(fine_t'(words.sum), fine_t'(words.carry), 1'b0));
+  endfunction
+
+  // Booking time plus a duration in two words, with one final add
+  function automatic fine_t fine_time_words_sum(bt_t time_value, duration_pair_t words);
+    fine_t sum;
+    fine_t carry;
+    fine_t time_fine;
+    time_fine = bt_to_fine(time_value);
+    sum = time_fine ^ fine_t'(words.sum) ^ fine_t'(words.carry);
+    carry = ((time_fine & fine_t'(words.sum)) | (time_fine & fine_t'(words.carry)) |
+             (fine_t'(words.sum) & fine_t'(words.carry))) << 1;
+    return fine_add(sum, carry, 1'b0);
   endfunction
 
   // Fine time rounded down to booking time
@@ -186,31 +270,41 @@ package hfg_booker_pkg;
     logic [FINE_LOW_W-1:0]  low;
   } fine_split_t;
 
-  // Add three fine times and a small increment in carry-save form, then add each half apart
-  // The carry word has a zero lowest bit, so the lower half carries at most one.
-  function automatic fine_split_t fine_split_add(fine_t a, fine_t b, fine_t c,
-                                                 logic [1:0] increment);
+  typedef logic [FINE_LOW_W:0] fine_low_carry_t;
+  typedef logic [FINE_HIGH_W-1:0] fine_high_t;
+
+  // Add three fine times, and two more when asked, in carry-save form, then add each half apart
+  // The carry word has a free lowest bit, which takes one of the two added, and the lower half
+  // carries at most one.
+  function automatic fine_split_t fine_split_add(fine_t a, fine_t b, fine_t c, logic add_two);
     fine_t       sum;
     fine_t       carry;
+    fine_t       sum_low;
+    fine_t       carry_low;
+    fine_t       sum_high;
+    fine_t       carry_high;
     fine_split_t split;
     sum = a ^ b ^ c;
-    carry = ((a & b) | (a & c) | (b & c)) << 1;
-    {split.carry, split.low} = (FINE_LOW_W + 1)'(sum[FINE_LOW_W-1:0]) +
-        (FINE_LOW_W + 1)'(carry[FINE_LOW_W-1:0]) + (FINE_LOW_W + 1)'(increment);
-    split.high = sum[FINE_W-1:FINE_LOW_W] + carry[FINE_W-1:FINE_LOW_W];
-    split.high_carry = sum[FINE_W-1:FINE_LOW_W] + carry[FINE_W-1:FINE_LOW_W] + 1'b1;
+    carry = (((a & b) | (a & c) | (b & c)) << 1) | fine_t'(add_two);
+    sum_low = fine_t'(sum[FINE_LOW_W-1:0]);
+    carry_low = fine_t'(carry[FINE_LOW_W-1:0]);
+    sum_high = fine_t'(sum[FINE_W-1:FINE_LOW_W]);
+    carry_high = fine_t'(carry[FINE_W-1:FINE_LOW_W]);
+    {split.carry, split.low} = fine_low_carry_t'(fine_add(sum_low, carry_low, add_two));
+    split.high = fine_high_t'(fine_add(sum_high, carry_high, 1'b0));
+    split.high_carry = fine_high_t'(fine_add(sum_high, carry_high, 1'b1));
     return split;
   endfunction
 
   // Fine time plus a duration and an offset, split
   function automatic fine_split_t fine_split_sum(fine_t base, duration_t duration, bt_t offset);
-    return fine_split_add(base, fine_t'(duration), bt_to_fine(offset), 2'd0);
+    return fine_split_add(base, fine_t'(duration), bt_to_fine(offset), 1'b0);
   endfunction
 
   // Fine time less a duration and an offset, split
   function automatic fine_split_t fine_split_difference(fine_t base, duration_t duration,
                                                         bt_t offset);
-    return fine_split_add(base, ~fine_t'(duration), ~bt_to_fine(offset), 2'd2);
+    return fine_split_add(base, ~fine_t'(duration), ~bt_to_fine(offset), 1'b1);
   endfunction
 
   // Join the halves of a split sum

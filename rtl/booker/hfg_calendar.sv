@@ -221,6 +221,28 @@ module hfg_calendar
   queued_departure_t                           departure_head;
   logic                                        departure_late;
 
+  // Tell whether a count plus up to two more stays below a depth
+  // The count is compared with each bound apart and the bound is chosen afterwards, to keep an
+  // add off the intake and start decisions.
+  function automatic logic queue_room(int unsigned count, logic [1:0] more, int unsigned depth);
+    logic [3:0] below;
+    for (int unsigned extra = 0; extra < 4; extra++) begin
+      below[extra] = count < depth - extra;
+    end
+    return below[more];
+  endfunction
+
+  // Tell whether the departures counted with the last push and pop, and a booking in the last
+  // step, leave room in the departure queue
+  function automatic logic departure_room(logic [DEPARTURE_COUNT_W-1:0] count, logic pushed,
+                                          logic stepped, logic popped);
+    logic [3:0] below;
+    for (int unsigned extra = 0; extra < 4; extra++) begin
+      below[extra] = 32'(count) < DEPARTURE_DEPTH + 1 - extra;
+    end
+    return below[2'(pushed)+2'(stepped)+2'(!popped)];
+  endfunction
+
   // Pick one tail request per cycle, round-robin over ingress ports
   always_comb begin
     for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
@@ -233,9 +255,10 @@ module hfg_calendar
       2'(second_valid_q && intake_second_q.request.protect);
   assign best_effort_inflight = 2'(first_valid_q && !intake_first_q.protect) +
       2'(second_valid_q && !intake_second_q.request.protect);
-  assign protected_space = (32'(protected_count) + 32'(protected_inflight)) < PROTECTED_DEPTH;
-  assign best_effort_space =
-      (32'(best_effort_count) + 32'(best_effort_inflight)) < BEST_EFFORT_DEPTH;
+  assign protected_space = queue_room(32'(protected_count), protected_inflight, PROTECTED_DEPTH);
+  assign best_effort_space = queue_room(
+      32'(best_effort_count), best_effort_inflight, BEST_EFFORT_DEPTH
+  );
 
   // Take a request whatever its queue holds, so an ingress never waits on a full queue
   assign drop_space = !dropped_full;
@@ -322,8 +345,9 @@ module hfg_calendar
     if (first_valid_q) begin
       intake_second_q.request <= intake_first_q;
       intake_second_q.products <= duration_products(intake_first_q.length, time_calendar_byte_time);
-      intake_second_q.earliest_adjusted <= intake_first_q.status.ptp_event ?
-          intake_first_q.earliest - booker_calendar_gap : intake_first_q.earliest;
+      intake_second_q.earliest_adjusted <= intake_first_q.status.ptp_event ? bt_difference(
+          intake_first_q.earliest, booker_calendar_gap
+      ) : intake_first_q.earliest;
     end
   end
 
@@ -412,7 +436,9 @@ module hfg_calendar
 
   // Start a step when none is in its candidate cycle and the departure queue has room
   assign step_free = !candidate_valid_q;
-  assign departure_space = (32'(departure_count) + 32'(select_valid_q)) < DEPARTURE_DEPTH;
+  assign departure_space = departure_room(
+      departure_count_q, departure_push_q, select_valid_q, departure_pop_q
+  );
 
   assign can_start = step_free && departure_space;
 
@@ -538,10 +564,10 @@ module hfg_calendar
   assign pick_horizon = !horizon_before && !horizon_equal && early_below_horizon;
   assign header_fits = !early_before && !(early_equal && (residue != '0));
 
-  assign finish_early = bt_to_fine(step_q.earliest) + fine_t'(step_q.duration);
-  assign finish_horizon = bt_to_fine(booker_calendar_horizon) + fine_t'(step_q.duration);
+  assign finish_early = fine_time_sum(step_q.earliest, step_q.duration);
+  assign finish_horizon = fine_time_sum(booker_calendar_horizon, step_q.duration);
   assign finish_next_free = fine_split_sum(next_free_q, step_q.duration, offset);
-  assign start_next_free = step_q.ptp ? next_free + booker_calendar_gap : next_free;
+  assign start_next_free = step_q.ptp ? bt_sum(next_free, booker_calendar_gap) : next_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -744,7 +770,7 @@ module hfg_calendar
     end else if (!select_header_q && select_best_effort_q && !tail_pass.guard_open) begin
       departure.guard_limit = tail_pass.guard_limit;
     end else begin
-      departure.guard_limit = departure.start + book_open(BOOK_W);
+      departure.guard_limit = bt_sum(departure.start, book_open(BOOK_W));
     end
   end
 

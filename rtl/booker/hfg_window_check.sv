@@ -118,22 +118,25 @@ module hfg_window_check
       passed_stop_q <= tracker_check_passed_stop;
       current_q <= tracker_check_current;
       next_q <= tracker_check_next;
-      latest_current_q <= bt_to_fine(
-          tracker_check_current.limit
-      ) - fine_t'(calendar_check_head_duration);
-      latest_next_q <= bt_to_fine(tracker_check_next.limit) - fine_t'(calendar_check_head_duration);
+      latest_current_q <= fine_time_difference(
+          tracker_check_current.limit, calendar_check_head_duration
+      );
+      latest_next_q <= fine_time_difference(tracker_check_next.limit, calendar_check_head_duration);
       latest_shifted_current_q <= fine_split_difference(
           bt_to_fine(tracker_check_current.limit), calendar_check_head_duration, head_offset
       );
       latest_shifted_next_q <= fine_split_difference(
           bt_to_fine(tracker_check_next.limit), calendar_check_head_duration, head_offset
       );
-      passed_shifted_q <= calendar_check_head_ptp ?
-          tracker_check_passed_stop - calendar_check_gap : tracker_check_passed_stop;
-      stop_shifted_current_q <= calendar_check_head_ptp ?
-          tracker_check_current.stop - calendar_check_gap : tracker_check_current.stop;
-      stop_shifted_next_q <= calendar_check_head_ptp ?
-          tracker_check_next.stop - calendar_check_gap : tracker_check_next.stop;
+      passed_shifted_q <= calendar_check_head_ptp ? bt_difference(
+          tracker_check_passed_stop, calendar_check_gap
+      ) : tracker_check_passed_stop;
+      stop_shifted_current_q <= calendar_check_head_ptp ? bt_difference(
+          tracker_check_current.stop, calendar_check_gap
+      ) : tracker_check_current.stop;
+      stop_shifted_next_q <= calendar_check_head_ptp ? bt_difference(
+          tracker_check_next.stop, calendar_check_gap
+      ) : tracker_check_next.stop;
     end
   end
 
@@ -142,10 +145,10 @@ module hfg_window_check
   always_ff @(posedge clk) begin
     if (calendar_check_take) begin
       tail_limit_current_q <= fine_to_bt(
-          bt_to_fine(tracker_check_current.guard) - fine_t'(calendar_check_head_duration)
+          fine_time_difference(tracker_check_current.guard, calendar_check_head_duration)
       );
       tail_limit_next_q <= fine_to_bt(
-          bt_to_fine(tracker_check_next.guard) - fine_t'(calendar_check_head_duration)
+          fine_time_difference(tracker_check_next.guard, calendar_check_head_duration)
       );
     end
   end
@@ -221,10 +224,10 @@ module hfg_window_check
       BOOK_W, bt_to_fine(next_q.limit), calendar_check_header_finish
   );
   assign header_limit_current = fine_to_bt(
-      bt_to_fine(current_q.guard) - fine_t'(calendar_check_header_duration)
+      fine_time_difference(current_q.guard, calendar_check_header_duration)
   );
   assign header_limit_next = fine_to_bt(
-      bt_to_fine(next_q.guard) - fine_t'(calendar_check_header_duration)
+      fine_time_difference(next_q.guard, calendar_check_header_duration)
   );
 
   assign check_calendar_header.ok = early_known_q && (!current_q.valid || header_fit_current ||

@@ -187,7 +187,7 @@ module hfg_window_tracker
   // Place the first new window from admin entry 0
   always_ff @(posedge clk) begin
     if (commit_state_q == COMMIT_WALK) begin
-      commit_limit_base_q <= commit_base_q - booker_tracker_guard_period;
+      commit_limit_base_q <= bt_difference(commit_base_q, booker_tracker_guard_period);
     end
   end
 
@@ -279,13 +279,13 @@ module hfg_window_tracker
       fetch_guard_base_q <= fetch_guard_base_q + ns_to_bt(oper_cycle_q);
       fetch_limit_base_q <= fetch_limit_base_q + ns_to_bt(oper_cycle_q);
     end else begin
-      fetch_guard_base_q <= fetch_base_q - booker_tracker_guard;
-      fetch_limit_base_q <= fetch_base_q - booker_tracker_guard_period;
+      fetch_guard_base_q <= bt_difference(fetch_base_q, booker_tracker_guard);
+      fetch_limit_base_q <= bt_difference(fetch_base_q, booker_tracker_guard_period);
     end
   end
 
   always_ff @(posedge clk) begin
-    switch_offset_q <= admin_base_q - fetch_base_q;
+    switch_offset_q <= bt_difference(admin_base_q, fetch_base_q);
   end
 
   // Table in use and table waiting
