@@ -49,9 +49,14 @@ module tb_top;
   tb_env                            env;
   tb_frame                          olt_frame;
 
-  hfg_top #(
+  // A netlist has no parameters and is synthesized at the default booking time width
+  hfg_top
+`ifndef TB_NETLIST
+  #(
       .BOOK_NS_W(BOOK_NS_W)
-  ) dut (
+  )
+`endif
+  dut (
       .clk          (clk),
       .rst_n        (sys.rst_n),
       .rx_tvalid    (rx_tvalid),
