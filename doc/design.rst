@@ -721,9 +721,9 @@ parallel, at most 540 s each, and prints one line per proof with its result, whe
 unbounded or bounded to a depth, and its run time. The target fails when a proof fails, times out,
 ends undecided or with an error, or when a property has no proof. A proof listed with its reason in
 ``formal/known_failing.list`` still runs and is reported as ``KNOWN FAIL``, but does not fail the
-target. The guard-window proof is listed there, because it does not decide within the limit. ``make formal-faults`` applies
-the test bug of each row of ``formal/faults.tsv`` to a copy of the sources, runs that proof as a
-bounded check to the depth in the row, and fails unless every proof fails on its bug.
+target. ``make formal-faults`` applies the test bug of each row of ``formal/faults.tsv`` to a copy
+of the sources, runs that proof as a bounded check to the depth in the row, and fails unless every
+proof fails on its bug.
 
 Every property is also written as concurrent SVA in ``dv/checkers/hfg_formal_props_*.sv``. Each
 of these checkers is bound to its unit by its own bind file, and ``dv/checkers.f`` lists both, so
@@ -758,10 +758,30 @@ every top-level test checks the properties at the large and small sizes.
      - smtbmc bitwuzla
      - 95
    * - ``guard_window``
-     - No best-effort frame enters a guarded window
-     - Bounded, 16 cycles from reset
+     - No best-effort frame enters a guarded window (booker against the tracker contract)
+     - Bounded, 9 cycles from reset
      - smtbmc yices
-     - undecided at 540
+     - 78
+   * - ``guard_window/table``
+     - The windows tested are those of the table (booker against the tracker contract)
+     - Bounded, 9 cycles from reset
+     - smtbmc yices
+     - 164
+   * - ``guard_window/place``
+     - The windows tested and the booking lie near now (booker against the tracker contract)
+     - Bounded, 9 cycles from reset
+     - smtbmc yices
+     - 58
+   * - ``guard_window/tracker``
+     - The window tracker keeps the window view contract
+     - Unbounded, 3-induction
+     - smtbmc bitwuzla
+     - 129
+   * - ``guard_window/arith``
+     - The booker's segmented and split adders equal plain sums
+     - Unbounded, combinational
+     - smtbmc bitwuzla
+     - 20
    * - ``frame_once/mode``
      - Every frame is forwarded or dropped exactly once (mode selector)
      - Unbounded, 2-induction
@@ -775,6 +795,8 @@ every top-level test checks the properties at the large and small sizes.
 
 The seconds are those of ``make formal`` with eight proofs at a time on the build machine with
 little other load. Under full load from other jobs the same proofs took two to five times as long.
+The five guard-window rows were measured with ``formal/run.py --only`` on those proofs alone, three
+at a time, while other jobs loaded the machine.
 
 Free list
 ~~~~~~~~~
@@ -885,18 +907,67 @@ induction (``booking_induction``) are those of the overlap proof.
 Guarded windows
 ~~~~~~~~~~~~~~~
 
-``guard_window`` writes one window table per port, commits it once with its base time less than
-2^24 ns ahead and a cycle time of at least 2^21 ns, and keeps its own copy of the windows of the
-cycle that now lies in and of the cycles on either side. Every best-effort booking made while the
-table is in force must end before the start of each window less the guard band and one period, or
-start at or after its end. The commit walk and the first two window reads take until cycle 12, so
-the first best-effort booking against the table is made in cycle 14.
+The guard-window property is proved in five parts that share the window view contract
+``hfg_formal_window_view``. The contract follows the committed table of a port and the window the
+tracker is at, and states what the tracker offers the calendar:
 
-The proof is bounded at 16 cycles from reset with yices, so it holds only the bookings of cycles 14
-and 15, the first ones against a newly committed table. It does not reach a window that the tracker
-has passed, a second commit or a held best-effort request, which the booker testbench and the
-top-level window tests cover. It does not decide within the CI budget at this depth (cycle 14 alone
-took the solver more than 10 minutes), so it is listed in ``formal/known_failing.list`` and
-``make formal`` reports it as a known failure. An unbounded proof needs
-lemmas that tie the tracker's windows and the window check's bounds to the committed table, and
-these are not written yet.
+- no window before a commit is accepted, and an accepted commit only while the view was not ready
+  in that cycle and the one before, so that no best-effort step is under way,
+- once the commit is accepted and the view is ready, the current window and the next one in table
+  order, each with its end, its start less the guard band and its start less the guard band and
+  one period,
+- the end of the last window passed, kept and dropped exactly as the tracker does,
+- a step to the next window only once the horizon has reached the end of the current one.
+
+``guard_window/tracker`` drives ``hfg_window_tracker`` and ``hfg_window_table`` with free table
+writes, one well-formed commit, free horizon and next-free times and the booker's alternating read
+slots. The guard terms are held from the third cycle after reset, as the booker's registers hold
+them. The proof asserts the contract and closes by 3-induction, with lemmas that tie the RAM to the
+writes, the table in use to the commit, and the fetch pointer and the three slots to the windows
+that follow the current one, so it holds for every reachable state.
+
+``guard_window/arith`` shows for every input that the booker's segmented adder (``fine_add``), the
+sums and differences built on it (``bt_sum``, ``bt_difference``, ``fine_time_sum``,
+``fine_time_difference`` and ``fine_time_words_sum``) and the split sums and differences of the
+window check and the calendar equal the plain sums.
+
+``guard_window``, ``guard_window/table`` and ``guard_window/place`` drive the booker through the
+booker harness. They read a stand-in for ``hfg_window_tracker`` whose view, commit acceptance and
+window steps are free within the contract, which they assume, and a copy of the booker package in
+which ``hfg_formal_plain_adders.py`` writes the six adder functions of ``guard_window/arith`` as
+plain sums, so the solver reasons about them by words. They also assume, at each use, that the split
+sums of the window check and the calendar equal the plain ones. Each port has free table entries and
+is committed once, with its base less than 2^24 ns ahead and a cycle of at least 2^21 ns. For every
+best-effort booking made while the table is in force, ``guard_window`` asserts that:
+
+- the windows the calendar tested are those the tracker offered when the step started,
+- the booking ends, at 2^-40 ns, no later than the start of the first less the guard band and one
+  period, or starts at or after its end and ends no later than the start of the second less the
+  guard band and one period,
+- the booking starts at or after the end of the last window the tracker passed, if it passed one.
+
+``guard_window/table`` asserts for the same bookings that the windows offered are the window the
+tracker was at and the next one of the table, and that the guard band and period of the registers
+are those of the settings. ``guard_window/place`` asserts that:
+
+- the window passed last is the one before in table order,
+- the window lies in the cycle that now lies in or in one on either side, and the booking starts
+  less than 2^25 ns before and less than 2^26 ns after the start of that cycle.
+
+The three proofs share out these facts only to keep each within the limit. The windows of a table
+are in order and apart, which the calendar checks at commit, and a booking lasts less than 2^16 ns
+by the width of its duration. A booking with these facts therefore keeps clear of every window of
+the table, because each earlier window ends no later than the window passed last and each later
+window starts no earlier than the second window tested, and every time involved lies inside half
+the booking range. This last step is an argument, not a proof of its own in ``make formal``. The
+simulator checker ``hfg_formal_props_windows`` tests every booking against all windows directly.
+
+The stand-in can accept a commit in the cycle after it and stand at any window that the horizon
+allows, so the first best-effort booking against a table in force comes in cycle 7 (cut-through) and
+cycle 10 (store-and-forward). Cover statements of the harness reach both, in cover mode at 11
+cycles, and a booking after a passed window. The three proofs are bounded at 9 cycles from reset,
+which holds the first cut-through booking of each port against a table in force, at any window that
+the horizon allows. The solver did not finish cycles 9 and 10 within the limit, so store-and-forward
+bookings lie beyond the bound and only the simulator checker tests them. The proofs do not reach a
+held best-effort request, a second commit, a full queue or a table whose cycle now lies in the past,
+which the booker testbench and the top-level window tests cover.
