@@ -186,7 +186,7 @@ eight frames bound all of them:
      - from first beat to tail record
      - 8
    * - header records and waiting overflow frames
-     - from key to lookup slot
+     - from key to descriptor (record) or lookup slot (overflow frame)
      - 4 records, overflow count up to 15
 
 The header queue can still fill when frames with a complete key arrive faster than one per ``N``
@@ -198,8 +198,11 @@ Classifier
 ----------
 
 Each port has a parser that reads the first beats of a frame, builds the key, decodes PTP and
-captures the correctionField. Headers wait in a queue of four records per port until their lookup
-slot. A slot counter gives port ``p`` every cycle ``c`` with ``c mod N = p``, and the arbiter
+captures the correctionField. Headers wait in a queue of four records per port. A record is read
+and freed in the cycle before its descriptor, which is when the descriptor stage needs its arrival,
+SFD and correction fields. A frame whose key beat finds four records, or overflow frames still
+waiting, only raises an overflow count, which its lookup slot lowers again, and its descriptor
+carries no hit. A slot counter gives port ``p`` every cycle ``c`` with ``c mod N = p``, and the arbiter
 fetches the next owner's request one cycle early, so the compare starts from flops.
 
 The parser pushes a header record only with the beat that completes the key. A frame whose last

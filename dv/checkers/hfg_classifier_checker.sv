@@ -39,6 +39,9 @@ module hfg_classifier_checker
   localparam longint unsigned LEAD_SLACK = 128;
   localparam int unsigned HEADER_RECORDS = 4;
 
+  // Earlier frames of a port that can still hold a record or wait at a key beat
+  localparam int unsigned LOOK_BACK = 16;
+
   // Frames remembered per port, one per sequence number
   localparam int unsigned FRAME_SLOTS = 2 ** SEQ_W;
   localparam int unsigned HEADER_BYTES = 40;
@@ -48,7 +51,6 @@ module hfg_classifier_checker
     logic [31:0]                  key_cycle;
     logic                         key_ready;
     logic                         key_complete;
-    logic                         recorded;
     logic                         ptp_event;
     logic [1:0]                   tag_count;
     logic                         ended;
@@ -59,6 +61,8 @@ module hfg_classifier_checker
   } frame_t;
 
   frame_t                      frames           [NUM_PORTS] [FRAME_SLOTS];
+  logic        [         31:0] desc_cycle_q     [NUM_PORTS] [FRAME_SLOTS];
+  logic                        overflowed_q     [NUM_PORTS] [FRAME_SLOTS];
   frame_t                      current_q        [NUM_PORTS];
   logic        [NUM_PORTS-1:0] admitted_q;
   logic        [NUM_PORTS-1:0] runt_event_q;
@@ -78,6 +82,7 @@ module hfg_classifier_checker
   logic        [NUM_PORTS-1:0] described_once_q;
   logic        [NUM_PORTS-1:0] frame_event_q;
   logic        [NUM_PORTS-1:0] fcs_event_q;
+  logic                        desc_recorded;
   frame_len_t  [NUM_PORTS-1:0] bytes_event_q;
   flow_entry_t                 shadow           [NUM_FLOWS];
 
@@ -199,7 +204,6 @@ module hfg_classifier_checker
             frame.key_ready = 1'b1;
             frame.key_cycle = cycle_q + 1;
             frame.key_complete = (tags_seen(frame) != 2'd3);
-            frame.recorded = (started_q[port] - described_q[port]) < HEADER_RECORDS;
             if (frame.key_complete) begin
               started_q[port] <= started_q[port] + 1;
             end
@@ -230,6 +234,8 @@ module hfg_classifier_checker
         desc_seq_q[class_mode_desc.ingress] <= desc_seq_q[class_mode_desc.ingress] + 1'b1;
         described_q[class_mode_desc.ingress] <= described_q[class_mode_desc.ingress] + 1;
         last_desc_q[class_mode_desc.ingress] <= cycle_q;
+        desc_cycle_q[class_mode_desc.ingress][class_mode_desc.seq] <= cycle_q;
+        overflowed_q[class_mode_desc.ingress][class_mode_desc.seq] <= !desc_recorded;
         described_once_q[class_mode_desc.ingress] <= 1'b1;
       end
     end
@@ -309,6 +315,33 @@ module hfg_classifier_checker
     paced = desc_frame.key_cycle - desc_frame.first_cycle <= 32'(PACED_KEY_CYCLE);
     port_clear = !described_once_q[int'(desc_port)%NUM_PORTS] ||
         (last_desc_q[int'(desc_port)%NUM_PORTS] <= desc_frame.key_cycle + 2);
+  end
+
+  // Decide record or overflow frame once every earlier frame of the port has its descriptor. In
+  // the cycle of the key beat, a record is held until the cycle before its descriptor and an
+  // overflow frame waits until three cycles before its descriptor.
+  always_comb begin
+    int unsigned        records;
+    logic               overflow_waiting;
+    logic        [31:0] key_beat;
+    port_t              port;
+    records = 0;
+    overflow_waiting = 1'b0;
+    key_beat = desc_frame.key_cycle - 1;
+    port = port_t'(int'(desc_port) % NUM_PORTS);
+    for (int unsigned back = 1; back <= LOOK_BACK; back++) begin
+      seq_t earlier;
+      earlier = class_mode_desc.seq - seq_t'(back);
+      if (32'(back) <= described_q[port]) begin
+        if (!overflowed_q[port][earlier] && desc_cycle_q[port][earlier] > key_beat) begin
+          records++;
+        end
+        if (overflowed_q[port][earlier] && desc_cycle_q[port][earlier] >= key_beat + 3) begin
+          overflow_waiting = 1'b1;
+        end
+      end
+    end
+    desc_recorded = records < HEADER_RECORDS && !overflow_waiting;
   end
 
   // Oldest frame of each port still waiting for its descriptor
@@ -432,7 +465,7 @@ module hfg_classifier_checker
   // Parse results
   a_parse_tags :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   class_mode_desc_valid && desc_frame.recorded && desc_frame.key_complete |->
+                   class_mode_desc_valid && desc_recorded && desc_frame.key_complete |->
                    class_mode_desc.status.tag_count == desc_frame.tag_count)
   else
     $error(
@@ -444,7 +477,7 @@ module hfg_classifier_checker
 
   a_parse_ptp :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   class_mode_desc_valid && desc_frame.recorded |->
+                   class_mode_desc_valid && desc_recorded |->
                    class_mode_desc.status.ptp_event == desc_frame.ptp_event)
   else
     $error(
@@ -470,7 +503,7 @@ module hfg_classifier_checker
 
   a_correction :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   class_mode_desc_valid && desc_frame.recorded |->
+                   class_mode_desc_valid && desc_recorded |->
                    class_mode_desc.correction ==
                    (desc_frame.ptp_event ? frame_correction(
       desc_frame
@@ -487,15 +520,20 @@ module hfg_classifier_checker
 
   a_arrival :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   class_mode_desc_valid && desc_frame.recorded |->
+                   class_mode_desc_valid && desc_recorded |->
                    class_mode_desc.arrival == desc_frame.arrival &&
                    class_mode_desc.sfd == desc_frame.sfd)
   else $error("port %0d arrival or SFD timestamp differs", desc_port);
 
+  a_overflow_miss :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   class_mode_desc_valid && !desc_recorded |-> !class_mode_desc.hit)
+  else $error("port %0d seq %0d overflow frame with a hit", desc_port, class_mode_desc.seq);
+
   // Lookup against the mirrored table
   a_lookup_hit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   class_mode_desc_valid && desc_frame.recorded && table_settled |->
+                   class_mode_desc_valid && desc_recorded && table_settled |->
                    class_mode_desc.hit == expect_hit &&
                    (!expect_hit || (class_mode_desc.flow == expect_flow &&
                                     class_mode_desc.egress == expect_entry.egress &&
