@@ -1,9 +1,12 @@
 # Tool commands for the top-level Makefile
 
-SIM ?= poppy
-# make test runs every test in Poppy unless SIM names verilator, or listed for each row's own
-# choice (Verilator with coverage, Poppy for random start states)
+SIM ?= listed
+# make test runs each row as the row chooses (Verilator with coverage, or Poppy for random start
+# states and testbenches without RTL), every row in Poppy with SIM=poppy or SIM=simulator, or every
+# row in Verilator with SIM=verilator
 TEST_SIM := $(subst poppy,simulator,$(SIM))
+# Mutant runs take no coverage, so under listed they stay in Poppy
+MUTANT_SIM := $(subst listed,simulator,$(TEST_SIM))
 MACRO_MODELS := $(shell sed 's@\s*\(#\|//\).*@@' dv/macro_models.f)
 
 lint-%:
@@ -28,9 +31,37 @@ SYNTH_TOP := $(or $(UNIT),$(TOP))
 synth:
 	SYNTH_THREADS=$(JOBS) tools/synth.sh $(if $(UNIT),--unit) $(SYNTH_TOP) $(BUILD) $(OUT)/synth/$(BUILD)/$(SYNTH_TOP)
 
-# Layout of one unit at a reduced size, outside CI
-PNR_UNIT ?= hfg_booker
-PNR_BUILD ?= formal
+# Gate-level simulation of a build's top: one row of dv/tests.list and the reset from X
+# Synthesis runs first unless NETLIST names a netlist of the same build
+GATESIM_BUILD := $(if $(filter command line,$(origin BUILD)),$(BUILD),small)
+GATESIM_TEST ?= small_sf_pair
+NETLIST ?=
 
+gatesim: $(VENV)/ready
+	SYNTH_THREADS=$(JOBS) PYTHON=$(PYTHON) tools/gatesim.sh $(GATESIM_BUILD) $(GATESIM_TEST) $(OUT) $(NETLIST)
+
+# Layout at a reduced size, outside CI: every unit in turn, or the one that PNR_UNIT names
+PNR_UNITS := hfg_reset_sync hfg_rx_admit hfg_regs hfg_time_base hfg_pon_sched hfg_stats \
+  hfg_mode_select hfg_classifier hfg_launcher hfg_booker hfg_cell_buffer
+PNR_UNIT ?=
+PNR_BUILD ?= formal
+PNR_LIST := $(or $(PNR_UNIT),$(PNR_UNITS))
+
+# A unit that misses sign-off does not stop the others, but fails the target
 pnr:
-	tools/pnr.sh $(PNR_UNIT) $(PNR_BUILD) $(OUT)/pnr/$(PNR_BUILD)/$(PNR_UNIT)
+	@failed=; \
+	for unit in $(PNR_LIST); do \
+	  NUM_CORES=$(JOBS) SYNTH_THREADS=$(JOBS) tools/pnr.sh $$unit $(PNR_BUILD) $(OUT)/pnr/$(PNR_BUILD)/$$unit \
+	    || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: sign-off missed by$$failed" >&2; exit 1; fi; \
+	echo "pnr: sign-off met by $(PNR_LIST)"
+
+# Equivalence of the routed and synthesized netlists of make pnr to the RTL
+eq:
+	@failed=; \
+	for unit in $(PNR_LIST); do \
+	  EQ_THREADS=$(JOBS) tools/eq.sh $$unit $(OUT)/pnr/$(PNR_BUILD)/$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "eq: not proved for$$failed" >&2; exit 1; fi; \
+	echo "eq: proved for $(PNR_LIST)"

@@ -53,9 +53,10 @@ case "$simulator" in
     if [ -n "${SIM_CACHE:-}" ] && [ -f "$objects/built" ]; then
       echo "using the build in $objects" >"$dir/build.log"
     else
-      # Start every variable at a random value, not zero
+      # Start every variable at a random value, not zero. Verilator's gate pass took over
+      # 13 minutes on the register testbench and gave no faster run, so it is off.
       verilator --binary --timing --assert --timescale "$timescale" -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -j "${SIM_BUILD_JOBS:-2}" "${coverage_build[@]}" \
+        --x-assign unique --x-initial unique -fno-gate -j "${SIM_BUILD_JOBS:-2}" "${coverage_build[@]}" \
         -Mdir "$objects" --top-module "$top" -f "$filelist" >"$dir/build.log" 2>&1 || exit 2
       touch "$objects/built"
     fi

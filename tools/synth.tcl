@@ -37,7 +37,14 @@ set_design_rules -same_polarity
 set_register_copies -max_fanout 32
 
 read_sdc $sdc_file
-synthesize
+
+# Keep the stages for the equivalence check when layout asks for them
+set hints [expr {[info exists ::env(SYNTH_HINTS)] && $::env(SYNTH_HINTS) eq "1"}]
+if {$hints} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 # Reports at the constrained period
 report_results > $out_dir/results.txt
@@ -48,4 +55,7 @@ report_checks -path_count 20 -as_given \
   -from [all_registers] -to [all_registers] > $out_dir/register_paths.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
+if {$hints} {
+  write_hints $out_dir/hints
+}
 write_netlist $out_dir/$top.v
