@@ -18,7 +18,7 @@ PYTHON := $(VENV)/bin/python
 
 include tools/flow.mk
 
-.PHONY: lint lists test elab coverage mutants synth pnr formal formal-faults clean
+.PHONY: lint lists test elab coverage mutants synth gatesim pnr eq formal formal-faults clean
 
 lint: lists $(addprefix lint-,$(BUILDS))
 
@@ -41,7 +41,7 @@ coverage: $(VENV)/ready
 	  --tests "$(TESTS)"
 
 mutants: $(VENV)/ready
-	$(PYTHON) dv/mutants/run.py --simulator $(SIM) --jobs $(JOBS) --out $(OUT)
+	$(PYTHON) dv/mutants/run.py --simulator $(MUTANT_SIM) --jobs $(JOBS) --out $(OUT)
 
 # Proofs at the formal build size; formal-faults shows that each proof can fail
 formal:

@@ -22,8 +22,14 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 # The macros are abstracts with no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan and placement
+# Floorplan and placement. The reset synchronizer alone is too small for a core
+# sized by utilization, so it gets a fixed one.
+ifeq ($(DESIGN_NAME),hfg_reset_sync)
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 

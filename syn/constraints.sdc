@@ -11,30 +11,27 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Layout gives it the latency of this tree.
 create_clock -name clk_io -period $clock_period
 
-# Data ports, every input and output but the clock and the reset
+# Every port but the clock, the reset included
 set reset_port [get_ports rst_n]
-set data_inputs [all_inputs -no_clocks]
-set reset_index [lsearch $data_inputs $reset_port]
-if {$reset_index >= 0} {
-  set data_inputs [lreplace $data_inputs $reset_index $reset_index]
-}
-set data_outputs [all_outputs]
+set port_inputs [all_inputs -no_clocks]
+set port_outputs [all_outputs]
 
 # Interface budget. The logic outside the block may take up to 30% of the
 # period before an input and after an output (706 ps). The minimum delays are
 # 0 ps, so the block alone keeps hold at every port.
 set port_budget_max [expr {round(0.30 * $clock_period)}]
 set port_budget_min 0
-set_input_delay -clock clk_io -max $port_budget_max $data_inputs
-set_input_delay -clock clk_io -min $port_budget_min $data_inputs
-set_output_delay -clock clk_io -max $port_budget_max $data_outputs
-set_output_delay -clock clk_io -min $port_budget_min $data_outputs
+set_input_delay -clock clk_io -max $port_budget_max $port_inputs
+set_input_delay -clock clk_io -min $port_budget_min $port_inputs
+set_output_delay -clock clk_io -max $port_budget_max $port_outputs
+set_output_delay -clock clk_io -min $port_budget_min $port_outputs
 
 # Port electrical environment
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 4 $data_outputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $port_inputs
+set_load 4 $port_outputs
 
 # The reset input is asserted asynchronously and released through the reset
 # synchronizer, so no path from the pin has to meet the clock. The release
-# from the synchronizer to every register is still timed.
+# from the synchronizer to every register is still timed. The pin keeps its
+# port delays all the same, so every port has a minimum and a maximum.
 set_false_path -from $reset_port
