@@ -63,6 +63,52 @@ def listed_cover_points():
     return points
 
 
+def stale_exclusions():
+    """Return a line for each line exclusion whose first line no longer holds its quoted text.
+
+    An exclusion by line numbers reads `coverage_off -file "*PATH" -lines FIRST-LAST // TEXT`,
+    and TEXT must appear in line FIRST of PATH, so that an edit that moves the code is noticed.
+    """
+    problems = []
+    pattern = re.compile(r'coverage_off\s+-file\s+"\*?([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?\s*(.*)')
+    for number, line in enumerate(run_tests.COVERAGE_CONFIG.read_text().splitlines(), 1):
+        match = pattern.match(line.strip())
+        if not match:
+            continue
+        where = f"{run_tests.COVERAGE_CONFIG}:{number}"
+        path, first, text = pathlib.Path(match[1]), int(match[2]), match[4]
+        text = text[2:].strip() if text.startswith("//") else ""
+        if not text:
+            problems.append(f"{where}: a line exclusion without the text of its first line")
+        elif not path.is_file():
+            problems.append(f"{where}: no file {path}")
+        else:
+            lines = path.read_text().splitlines()
+            if first > len(lines) or text not in lines[first - 1]:
+                problems.append(f"{where}: line {first} of {path} no longer holds '{text}'")
+    return problems
+
+
+KNOWN_UNHIT = pathlib.Path("dv/known_unhit.list")
+
+
+def read_known_unhit(path, names):
+    """Return {cover point: reason} from the list of points that no test reaches yet."""
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split("#", 1)[0].split(None, 1)
+        if not fields:
+            continue
+        if len(fields) < 2:
+            sys.exit(f"{path}:{number}: a cover point needs its reason")
+        if fields[0] not in names:
+            sys.exit(f"{path}:{number}: unknown cover point {fields[0]}")
+        known[fields[0]] = fields[1].strip()
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -97,6 +143,7 @@ def main():
     failures = []
     if not run_tests.COVERAGE_CONFIG.exists():
         sys.exit(f"coverage: no exclusion file {run_tests.COVERAGE_CONFIG}")
+    failures.extend(stale_exclusions())
 
     # Choose the tests: the Verilator rows of the suite, without the tests known to fail
     tests = run_tests.read_tests(pathlib.Path("dv/tests.list"))
@@ -199,6 +246,20 @@ def main():
         failures.append(f"branch coverage {branch_percent:.1f} % is below {args.minimum:.0f} %")
     print(f"coverage: uncovered lines are marked in {report / 'annotated'}")
 
+    # Name every file below the target, the lowest first
+    low = []
+    for name, (lines, branches) in rtl.items():
+        line_file = percent(sum(1 for count in lines.values() if count), len(lines)) \
+            if lines else 100.0
+        branch_file = percent(sum(1 for count in branches.values() if count), len(branches)) \
+            if branches else 100.0
+        if min(line_file, branch_file) < args.minimum:
+            low.append((min(line_file, branch_file), line_file, branch_file,
+                        pathlib.Path(name).resolve().relative_to(ROOT)))
+    for _, line_file, branch_file, name in sorted(low):
+        print(f"coverage: below target {str(name):44} lines {line_file:5.1f} %, "
+              f"branches {branch_file:5.1f} %")
+
     # Report every cover point with its hits, and fail on any that no test hit
     hits = read_cover_points(merged) if merged.exists() else {}
     listed = listed_cover_points()
@@ -223,9 +284,16 @@ def main():
         print(f"coverage: cover {module}.{name:28} {count:9} in {len(tests):2} tests "
               f"{' '.join(tests)}".rstrip(), flush=True)
     print(f"coverage: cover points hit {hit_count} of {len(listed)}", flush=True)
+
+    # Fail on an unhit point unless it is listed with its reason, and on a listed point now hit
+    known_unhit = read_known_unhit(KNOWN_UNHIT, [name for _, name in listed])
     for module, name in listed:
-        if hits.get((module, name)) == 0:
+        if hits.get((module, name)) == 0 and name in known_unhit:
+            print(f"coverage: KNOWN UNHIT {module}.{name}: {known_unhit[name]}", flush=True)
+        elif hits.get((module, name)) == 0:
             failures.append(f"cover point {module}.{name} not hit")
+        elif name in known_unhit:
+            failures.append(f"cover point {module}.{name} is hit, take it off {KNOWN_UNHIT}")
 
     for failure in failures:
         print(f"coverage: {failure}", flush=True)

@@ -53,11 +53,13 @@ def read_tests(path):
         options = {}
         rest = fields[5:]
         while rest and "=" in rest[0] and rest[0].split("=", 1)[0] in ("random_init", "check",
-                                                                      "build"):
+                                                                      "build", "listed"):
             key, value = rest.pop(0).split("=", 1)
             options[key] = value
         if options.get("build", "large") not in ("large", "small", "formal"):
             sys.exit(f"{path}:{number}: unknown build {options['build']}")
+        if options.get("listed", "simulator") != "simulator":
+            sys.exit(f"{path}:{number}: listed= takes only simulator")
         tests[name] = {
             "filelist": filelist,
             "top": top,
@@ -66,6 +68,7 @@ def read_tests(path):
             "random_init": options.get("random_init", ""),
             "check": options.get("check", ""),
             "build": options.get("build", ""),
+            "listed": options.get("listed", ""),
             "prepare": rest,
         }
     return tests
@@ -118,17 +121,40 @@ def choose_simulators(test, forced, unchecked):
     """Return the simulators that run a test.
 
     A row with random_init runs in the simulator, because only the simulator starts the design
-    alone from the row's own random state. A top-level row also runs there while a bound checker
-    uses an operator that Verilator does not check. Every other row runs in Verilator, which also
-    collects line, branch and cover point coverage.
+    alone from the row's own random state. A row whose testbench holds no RTL module runs there
+    too, because its Verilator build adds no coverage, and so does a row marked listed=simulator.
+    A top-level row also runs there while a bound checker uses an operator that Verilator does
+    not check. Every other row runs in Verilator, which also collects line, branch and cover point
+    coverage.
     """
     if forced:
         return [forced]
-    if test["random_init"]:
+    if test["random_init"] or test["listed"] or not holds_rtl(test):
         return ["simulator"]
     if unchecked and str(CHECKERS) in test_filelist_text(test):
         return ["verilator", "simulator"]
     return ["verilator"]
+
+
+def filelist_sources(path):
+    """Return the source files that a file list names, through nested lists."""
+    sources = []
+    for line in path.read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if line.startswith("-f "):
+            sources.extend(filelist_sources(pathlib.Path(line[3:].strip())))
+        elif line and not line.startswith(("+", "-")):
+            sources.append(pathlib.Path(line))
+    return sources
+
+
+def holds_rtl(test):
+    """Return whether a test's file list names an RTL module, not only packages."""
+    filelist = pathlib.Path(test["filelist"].replace("{build}", test["build"] or "large"))
+    if not filelist.exists():
+        return True
+    return any(source.parts[0] == "rtl" and not source.stem.endswith("_pkg")
+               for source in filelist_sources(filelist))
 
 
 def test_filelist_text(test):
@@ -153,8 +179,11 @@ def run_command(command, log, timeout, environment=None):
             return None
 
 
-def timed_test(name, test, simulator, directory, args):
+def timed_test(name, test, simulator, directory, args, failed_build=None):
     """Return (status, detail, minutes) for one run."""
+    if failed_build:
+        directory.mkdir(parents=True, exist_ok=True)
+        return "NOBUILD", f"its build failed, see {failed_build}/build.log", 0.0
     started = time.monotonic()
     status, detail = run_test(name, test, simulator, directory, args)
     return status, detail, (time.monotonic() - started) / 60
@@ -216,20 +245,35 @@ def run_test(name, test, simulator, directory, args):
     return "FAIL", f"see {sim_log}"
 
 
-def interleave(jobs, tests):
-    """Start each testbench's first test early, the largest first, as that test builds it."""
-    groups = {}
-    for job in jobs:
-        test = tests[job[0]]
-        key = (job[1], test["filelist"].replace("{build}", test["build"]), test["top"])
-        groups.setdefault(key, []).append(job)
-    ordered = []
-    groups = sorted(groups.values(), key=len, reverse=True)
-    while any(groups):
-        for group in groups:
-            if group:
-                ordered.append(group.pop(0))
-    return ordered
+def build_key(job, tests, args):
+    """Return the shared Verilator build that a run uses, or None for a simulator run."""
+    name, simulator, _ = job
+    test = tests[name]
+    if simulator != "verilator":
+        return None
+    return test["filelist"].replace("{build}", test["build"] or args.build), test["top"]
+
+
+def build_size(key):
+    """Return the number of sources of a build, which orders the builds by their length."""
+    if key is None or not pathlib.Path(key[0]).exists():
+        return 0
+    return len(filelist_sources(pathlib.Path(key[0])))
+
+
+def next_job(pending, running_keys, built):
+    """Return the next job to start, or None while every pending job waits for a build.
+
+    The first run of each build builds it, the largest build first. Other runs wait until that
+    build is done, so they never hold a worker while blocked on its lock.
+    """
+    for job, key in pending:
+        if key is not None and key not in built and key not in running_keys:
+            return job, key
+    for job, key in pending:
+        if key is None or key in built:
+            return job, key
+    return None
 
 
 def main():
@@ -280,34 +324,56 @@ def main():
         for simulator in simulators:
             label = name if simulator == simulators[0] else f"{name}.{simulator}"
             jobs.append((name, simulator, label))
-    jobs = interleave(jobs, tests)
+    keyed = [(job, build_key(job, tests, args)) for job in jobs]
+    keyed.sort(key=lambda item: -build_size(item[1]))
     in_verilator = sum(1 for job in jobs if job[1] == "verilator")
+    builds = len({key for _, key in keyed if key is not None})
     print(f"running {len(names)} tests, {in_verilator} runs in Verilator"
-          f"{' with coverage' if args.coverage and in_verilator else ''} and "
+          f"{' with coverage' if args.coverage and in_verilator else ''} from {builds} builds and "
           f"{len(jobs) - in_verilator} in the simulator, {args.jobs} at a time", flush=True)
 
     results = {}
     run_status = {}
     started = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    workers = max(1, args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {}
-        for name, simulator, label in jobs:
-            directory = args.out / "test" / label
-            futures[pool.submit(timed_test, name, tests[name], simulator, directory, args)] = \
-                (name, simulator, label, directory)
-        for future in concurrent.futures.as_completed(futures):
-            name, simulator, label, directory = futures[future]
-            status, detail, minutes = future.result()
-            run_status[label] = (name, simulator, status)
-            if results.get(name, "PASS") == "PASS":
-                results[name] = status
-            (directory / "result").write_text(status + "\n")
-            if name in known:
-                shown = "KNOWN PASS" if status == "PASS" else f"KNOWN {status}"
-            else:
-                shown = status
-            print(f"{shown:14} {label} ({simulator}, {minutes:.1f} min) {detail}"
-                  .rstrip(), flush=True)
+        built = set()
+        failed_builds = {}
+        while keyed or futures:
+            # Start builds first, then the runs of finished builds
+            while len(futures) < workers:
+                running_keys = {futures[future][4] for future in futures}
+                chosen = next_job(keyed, running_keys, built)
+                if chosen is None:
+                    break
+                keyed.remove(chosen)
+                (name, simulator, label), key = chosen
+                directory = args.out / "test" / label
+                builder = key is not None and key not in built
+                futures[pool.submit(timed_test, name, tests[name], simulator, directory, args,
+                                    failed_builds.get(key))] = \
+                    (name, simulator, label, directory, key, builder)
+            done, _ = concurrent.futures.wait(futures,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name, simulator, label, directory, key, builder = futures.pop(future)
+                status, detail, minutes = future.result()
+                if key is not None:
+                    built.add(key)
+                if builder and status == "NOBUILD" and detail.endswith("build.log"):
+                    failed_builds[key] = directory
+                run_status[label] = (name, simulator, status)
+                if results.get(name, "PASS") == "PASS":
+                    results[name] = status
+                (directory / "result").write_text(status + "\n")
+                if name in known:
+                    shown = "KNOWN PASS" if status == "PASS" else f"KNOWN {status}"
+                else:
+                    shown = status
+                with_build = ", build included" if builder else ""
+                print(f"{shown:14} {label} ({simulator}, {minutes:.1f} min{with_build}) {detail}"
+                      .rstrip(), flush=True)
 
     # Record which runs left coverage data, for make coverage to merge
     if args.coverage:
