@@ -82,7 +82,7 @@ tests in its row. The cover points are described under Cover points.
        ``cell_buffer_read_skew``, ``cell_buffer_read_same_bank``, ``cell_buffer_read_bank_bound``
      - ``read_slot_borrowed``
    * - Launch, pacing and late launches (Launch)
-     - ``top_latency_variation``, ``top_tx_stall``, ``launcher_unit``
+     - ``top_latency_variation``, ``top_tx_stall``, ``top_drop_late``, ``launcher_unit``
      - ``outcome_late_start``, ``drop_late``
    * - correctionField update (correctionField)
      - ``top_correction``, ``small_correction``, ``top_sync_load``
@@ -131,11 +131,34 @@ Corner cases
    * - A TX MAC that stops in the middle of traffic, so queues fill and the tap faults
      - ``top_tx_stall``
      - ``full_*``, ``outcome_tap_fault``, ``error_tap_fault``
+   * - A cut-through jumbo frame whose TX MAC stops in mid-frame while its ingress keeps receiving,
+       so the tap faults and the frame leaves cut short and stomped, then a cut-through frame from
+       an ingress MAC that idles in most cycles, so the tap runs dry
+     - ``top_tap_fault``
+     - ``outcome_tap_fault``, ``error_tap_fault``, ``outcome_stomp``
+   * - A best-effort frame booked behind a launch that the TX MAC holds, until its guard limit before
+       a window has passed
+     - ``top_drop_late``
+     - ``drop_late``, ``outcome_late_start``
+   * - Jumbo and short best-effort frames from every port dropped at the full queue of a stopped TX
+       MAC, faster than the cell buffer takes their cell lists (the admission checker fires during the
+       rounds, and the test is listed as failing)
+     - ``top_dropped_burst``
+     - ``full_dropped``, ``drop_queue_full``
    * - Protected jumbo frames to a stopped TX MAC until the buffer has no free cell
      - ``top_no_cell``
      - ``drop_no_cell``, ``error_no_cell``
+   * - Short frames with a complete key back to back, so that good frames behind them overflow the
+       header records and are counted as lookup misses
+     - ``top_header_queue``
+     - ``full_header_queue``, ``drop_lookup_miss``
+   * - Jumbo frames from every port dropped together at a stopped TX MAC, so that the tails behind
+       them wait and a later frame is decided late (this does not reach a staging overflow yet, and
+       the test is listed as failing)
+     - ``top_staging_overflow``
+     - ``drop_overflow``, ``full_dropped``
    * - A booking that spans a seconds rollover of the ToD
-     - ``top_window_rollover``
+     - ``top_window_rollover``, ``top_tod_rollover``
      - ``booked_over_rollover``
    * - A booking that spans a phase step of the ToD
      - ``top_window_step``

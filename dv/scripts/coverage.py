@@ -285,7 +285,7 @@ def main():
               f"{' '.join(tests)}".rstrip(), flush=True)
     print(f"coverage: cover points hit {hit_count} of {len(listed)}", flush=True)
 
-    # Fail on an unhit point unless it is listed with its reason, and on a listed point now hit
+    # Fail on an unhit point unless it is listed with its reason, as run_tests.py does for tests
     known_unhit = read_known_unhit(KNOWN_UNHIT, [name for _, name in listed])
     for module, name in listed:
         if hits.get((module, name)) == 0 and name in known_unhit:
@@ -293,7 +293,8 @@ def main():
         elif hits.get((module, name)) == 0:
             failures.append(f"cover point {module}.{name} not hit")
         elif name in known_unhit:
-            failures.append(f"cover point {module}.{name} is hit, take it off {KNOWN_UNHIT}")
+            print(f"coverage: listed as unhit but hit: {module}.{name} (take it off {KNOWN_UNHIT})",
+                  flush=True)
 
     for failure in failures:
         print(f"coverage: {failure}", flush=True)

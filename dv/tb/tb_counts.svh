@@ -322,7 +322,8 @@ class tb_admission;
   // First lookup slot of a port at or after a cycle
   function longint slot_from(int port, longint cycle);
     longint index = cycle - time_model.active_cycle;
-    longint offset = ((port - index) % NUM_PORTS + NUM_PORTS) % NUM_PORTS;
+    longint ports = longint'(NUM_PORTS);
+    longint offset = ((port - index) % ports + ports) % ports;
     return cycle + offset;
   endfunction
 
