@@ -1,11 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed before the RTL was written, by reviewers who had not written it and
-who worked concrete cases through it. A second reading of the plan added cases 11 to 15, a code
-review of the RTL added cases 16 to 25, and a review of the time base, aging and testbench model
-added cases 26 to 30. Each row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
-test or run that covers it. Test names are those of ``dv/tests.list``.
+The architecture was checked against concrete failing cases before the RTL was written. Cases 1 to
+10 come from that check, cases 11 to 15 from a second reading of the plan, cases 16 to 25 from a
+reading of the RTL, and cases 26 to 30 from a reading of the time base, the aging and the
+testbench model. Each row gives the failing case, its severity, the fix now in the design (or the
+reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
