@@ -37,8 +37,10 @@ module hfg_formal_props_booker
   logic      [         TAGS-1:0][2:0] tail_open_next;
   logic      [         TAGS-1:0]      tail_clash_next;
   logic      [    NUM_PORTS-1:0]      tail_take;
-  logic      [    NUM_PORTS-1:0]      tail_close;
-  tag_t      [    NUM_PORTS-1:0]      tail_close_tag;
+  logic      [    NUM_PORTS-1:0]      tail_book_close;
+  tag_t      [    NUM_PORTS-1:0]      tail_book_tag;
+  logic      [    NUM_PORTS-1:0]      tail_drop_close;
+  tag_t      [    NUM_PORTS-1:0]      tail_drop_tag;
 
   function automatic tag_t tag_of(port_t ingress, seq_t seq);
     return {ingress, seq};
@@ -77,8 +79,11 @@ module hfg_formal_props_booker
       end
     end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (tail_close[port] && tail_open_next[tail_close_tag[port]] != '0) begin
-        tail_open_next[tail_close_tag[port]] = tail_open_next[tail_close_tag[port]] - 1'b1;
+      if (tail_book_close[port] && tail_open_next[tail_book_tag[port]] != '0) begin
+        tail_open_next[tail_book_tag[port]] = tail_open_next[tail_book_tag[port]] - 1'b1;
+      end
+      if (tail_drop_close[port] && tail_open_next[tail_drop_tag[port]] != '0) begin
+        tail_open_next[tail_drop_tag[port]] = tail_open_next[tail_drop_tag[port]] - 1'b1;
       end
     end
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
@@ -109,6 +114,7 @@ module hfg_formal_props_booker
     logic                   push;
     logic                   book_tail;
     logic                   drop;
+    logic                   gap_drop;
     departure_t             departure;
     fine_t                  finish;
     book_req_t              dropped;
@@ -123,18 +129,19 @@ module hfg_formal_props_booker
     assign push = g_calendar[port].calendar.push;
     assign book_tail = g_calendar[port].calendar.book_tail;
     assign drop = g_calendar[port].calendar.drop;
+    assign gap_drop = g_calendar[port].calendar.gap_drop;
     assign departure = g_calendar[port].calendar.departure;
     assign dropped = g_calendar[port].calendar.picked_request;
     assign finish = book_tail ? g_calendar[port].calendar.tail_finish :
         g_calendar[port].calendar.header_finish;
 
-    // Close the tail request of a frame booked or dropped here
-    assign tail_close[port] = (push && book_tail) || drop;
-    assign tail_close_tag[port] = drop ? tag_of(
-        dropped.ingress, dropped.seq
-    ) : tag_of(
-        departure.ingress, departure.seq
-    );
+    // Close the tail requests of frames booked, dropped at a window or dropped on intake
+    // A queue-full drop comes with the take of its own request and can fall in the cycle of a
+    // booking, so the two are closed by their own tags.
+    assign tail_book_close[port] = (push && book_tail) || gap_drop;
+    assign tail_book_tag[port] = tag_of(departure.ingress, departure.seq);
+    assign tail_drop_close[port] = drop;
+    assign tail_drop_tag[port] = tag_of(dropped.ingress, dropped.seq);
 
     // Remember where the last booking ends, and let it go once it lies in the past
     always_ff @(posedge clk or negedge rst_n) begin
@@ -205,8 +212,8 @@ module hfg_formal_props_booker
     store_forward_not_early :
     assert property (@(posedge clk) disable iff (!rst_n) push && book_tail |-> !book_before(
         BOOK_W, departure.start, time_booker_now + latency_to_bt(regs_booker_config.min_latency)
-    ) && (tail_clash_q[tail_close_tag[port]] || !book_before(
-        BOOK_W, departure.start, tail_earliest_q[tail_close_tag[port]]
+    ) && (tail_clash_q[tail_book_tag[port]] || !book_before(
+        BOOK_W, departure.start, tail_earliest_q[tail_book_tag[port]]
     )))
     else
       $error(
@@ -235,8 +242,9 @@ module hfg_formal_props_booker
     // Every frame taken leaves as one booking or one drop
     booked_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tail_close[port] |-> tail_open_q[tail_close_tag[port]] != '0 || (drop && tail_take[
-        dropped.ingress] && mode_booker_tail[dropped.ingress].seq == dropped.seq))
+        (!tail_book_close[port] || tail_open_q[tail_book_tag[port]] != '0) && (!drop ||
+        tail_open_q[tail_drop_tag[port]] != '0 || (tail_take[dropped.ingress] &&
+        mode_booker_tail[dropped.ingress].seq == dropped.seq)))
     else $error("port %0d: frame booked or dropped without an open request", port);
   end
 
