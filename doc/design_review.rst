@@ -3,9 +3,10 @@ Design review
 
 The architecture was checked against concrete failing cases before the RTL was written. Cases 1 to
 10 come from that check, cases 11 to 15 from a second reading of the plan, cases 16 to 25 from a
-reading of the RTL, and cases 26 to 30 from a reading of the time base, the aging and the
-testbench model. Each row gives the failing case, its severity, the fix now in the design (or the
-reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list``.
+reading of the RTL, cases 26 to 30 from a reading of the time base, the aging and the testbench
+model, and case 31 from the tests written for the cover points. Each row gives the failing case,
+its severity, the fix now in the design (or the reason for none) and the test or run that covers
+it. Test names are those of ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -268,9 +269,12 @@ reason for none) and the test or run that covers it. Test names are those of ``d
      - moderate
      - The departure queue writes its RAM pair one cycle after the push, the calendar counts
        departures from the push and pop of the previous cycle, and the aging registers its head
-       mark. These paths are gone, but the booker still misses the clock on other paths.
-     - ``make synth UNIT=hfg_booker`` (misses by 33 ps on the intake stage and request queue
-       counts, listed in the README); ``booker_unit`` and the top-level tests
+       mark. The wide sums and differences of the booker are built from carry-select segments,
+       and the queue room compares the count with each bound before choosing one.
+     - ``make synth UNIT=hfg_booker`` (met with 46 ps to spare), ``make synth`` (the whole large
+       build, 54 ps), ``make pnr`` (the formal-size booker, +127.5 ps at WC); the
+       ``guard_window/arith`` proof of ``make formal`` (the segmented sums equal plain ones);
+       ``booker_unit`` and the top-level tests
    * - 30
      - A frame's admission credit came back when the mode selector took its tail record, which
        depends on the lookup backlog, the booking handshake and the release order. A model written
@@ -283,3 +287,13 @@ reason for none) and the test or run that covers it. Test names are those of ``d
        one counter.
      - ``rx_admit_unit`` (contexts freed late on purpose); ``top_admit_fill`` (every refused frame
        predicted); ``top_runts`` (each counter predicted per port)
+   * - 31
+     - When several ports drop jumbo frames at the full queue of a stalled egress at once, each
+       dropped frame's context is freed only when its tail record is taken, after the release of
+       the frames dropped before it. Admission credits came back up to 433 cycles after the
+       ``8 x N + 8`` cycles that the specification states.
+     - moderate
+     - None yet. Either the specification states the later credit, or the mode selector takes the
+       tail record at once and queues each port's releases, which needs its own bound. Frames are
+       refused late, and none is lost or corrupted.
+     - ``top_staging_overflow`` and ``top_dropped_burst``, both listed as known failing
