@@ -38,6 +38,8 @@ class tb_tests;
       "pon": pon();
       "window_jumbo": window_jumbo();
       "window_switch": window_switch();
+      "window_switch_booked": window_switch_booked();
+      "window_switch_pending": window_switch_pending();
       "window_faults": window_faults();
       "window_rollover": window_rollover();
       "window_step": window_step();

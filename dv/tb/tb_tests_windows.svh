@@ -345,6 +345,168 @@
                            env.scoreboard.window_checked));
   endtask
 
+  // Departures booked across an admin-table switch, a jumbo that spans it and bookings after it
+  task window_switch_booked();
+    int egress = 1;
+    int jumbo_port = 4;
+    tb_commit_e outcome;
+    tb_window_table admin;
+    tb_time_t old_tod;
+    tb_time_t early_end;
+    tb_time_t old_window;
+    tb_time_t switch_lt;
+    tb_time_t new_window;
+    tb_time_t new_window_end;
+    tb_time_t sf_latency;
+    tb_time_t jumbo_time;
+    tb_frame closing[2];
+    tb_frame early;
+    tb_frame held[2];
+    tb_frame jumbo;
+    tb_frame reopened;
+    tb_frame ct_jumbo;
+    tb_frame freed;
+    longint starts[$];
+    longint stops[$];
+    window_setup(egress);
+    flow_for(jumbo_port, env.catalog.get(0, 0, 9600, 0), egress, 0, FWD_STORE);
+    sf_latency = tb_time::from_latency(env.cfg.sf_latency);
+    jumbo_time = env.cfg.duration(egress, 9600);
+
+    // Old table: a 2 us window at 12 us in a 20 us cycle, in force before the new one is written
+    starts = '{12_000};
+    stops = '{14_000};
+    admin = windows(20_000, starts, stops);
+    old_tod = tod_ahead(10_000);
+    commit_windows(egress, admin, old_tod, outcome);
+    if (outcome != COMMIT_TAKEN) tb_log::error("windows: the old table must be taken");
+    wait_lt(admin.base + ns(14_500));
+
+    // New table from T, 76 us after the old base. The old windows at T - 44, T - 24 and T - 4 us
+    // are kept and the one at T + 16 us is not, and the first new window is [T + 3 us, T + 5 us).
+    starts = '{3_000};
+    stops = '{5_000};
+    admin = windows(16_000, starts, stops);
+    commit_windows(egress, admin, old_tod + ns(76_000), outcome);
+    if (outcome != COMMIT_TAKEN) tb_log::error("windows: the new table must be taken");
+    switch_lt = admin.base;
+    early_end = switch_lt - ns(42_000);
+    old_window = switch_lt - ns(4_000);
+    new_window = switch_lt + ns(3_000);
+    new_window_end = switch_lt + ns(5_000);
+    expect_pending(egress, 1);
+
+    // Protected departures at the end of the window at T - 44 us, booked before the horizon
+    // passes it, and a best-effort frame that this window holds until its end
+    foreach (closing[n]) begin
+      closing[n] = env.catalog.get(0, 0, 128, 0);
+      env.send(0, closing[n], start_for_tail(closing[n], early_end - ns(150 - 110 * n) - sf_latency,
+                                             0));
+    end
+    env.send(0, env.catalog.get(0, 1, 64, 0));
+    early = env.catalog.get(1, 0, 1518, 0);
+    env.send(2, early, start_for_tail(early, early_end - ns(1_500), 2));
+
+    // Two best-effort frames held by the window at T - 4 us, then a jumbo that follows them
+    // across T
+    foreach (held[n]) held[n] = env.catalog.get(1, 0, 1518, 0);
+    env.send(2, held[0], start_for_tail(held[0], old_window - ns(300), 2));
+    env.send(2, held[1]);
+    jumbo = env.catalog.get(0, 0, 9600, 0);
+    env.send(jumbo_port, jumbo, start_for_tail(jumbo, old_window + ns(1_000), jumbo_port));
+
+    // Frames after the switch: protected ones in the first new window, a best-effort frame held
+    // by it, a best-effort cut-through jumbo after it, and a frame that only the dropped old window
+    // at T + 16 us would hold
+    protected_in_window(new_window);
+    reopened = env.catalog.get(1, 0, 1518, 0);
+    env.send(2, reopened, start_for_tail(reopened, new_window + ns(500), 2));
+    ct_jumbo = env.catalog.get(0, 0, 9600, 1);
+    env.send(3, ct_jumbo, new_window + ns(3_500));
+    freed = env.catalog.get(1, 0, 1518, 0);
+    env.send(2, freed, start_for_tail(freed, switch_lt + ns(15_500) - sf_latency, 2));
+    report_progress("window_switch_booked queued");
+
+    // The switch is done once the jumbo has carried the next-free time past T
+    wait_lt(switch_lt - ns(1_200));
+    expect_pending(egress, 0);
+    env.drain();
+
+    // Frames held by an old window leave after it, and the jumbo behind them spans T
+    if (early.captured && early.tx_present_lt < early_end)
+      tb_log::error($sformatf("windows: held %s left at %s, inside the window at T - 44 us",
+                              early.describe(), tb_time::show(early.tx_present_lt)));
+    foreach (held[n])
+      if (held[n].captured && held[n].tx_present_lt < old_window + ns(2_000))
+        tb_log::error($sformatf("windows: held %s left at %s, inside the window at T - 4 us",
+                                held[n].describe(), tb_time::show(held[n].tx_present_lt)));
+    if (!jumbo.captured || jumbo.tx_present_lt >= switch_lt ||
+        jumbo.tx_present_lt + jumbo_time <= switch_lt)
+      tb_log::error($sformatf("windows: %s at %s does not span the switch at %s", jumbo.describe(),
+                              tb_time::show(jumbo.tx_present_lt), tb_time::show(switch_lt)));
+
+    // The frame held by the first new window leaves after it
+    if (reopened.captured && reopened.tx_present_lt < new_window_end)
+      tb_log::error($sformatf("windows: held %s left at %s, inside the new window",
+                              reopened.describe(), tb_time::show(reopened.tx_present_lt)));
+
+    // The frame that the dropped old window would have held leaves at its earliest start
+    begin
+      tb_time_t earliest = tb_time::floor_bt(freed.tail_lt) + sf_latency;
+      longint expected = env.time_model.first_cycle_at(earliest, freed.last_cycle);
+      if (!freed.captured || freed.tx_present_cycle != expected)
+        tb_log::error($sformatf("windows: %s departed in cycle %0d, the model computes %0d (%s)",
+                                freed.describe(), freed.tx_present_cycle, expected,
+                                tb_time::show(earliest)));
+    end
+    if (!ct_jumbo.was_ct)
+      tb_log::error($sformatf("windows: %s was refused cut-through", ct_jumbo.describe()));
+    expect_commit_error(0);
+    tb_log::info($sformatf("windows: %0d protected departures on the model's cycle, %0d best-effort frames held, %0d checked against the windows",
+                           env.scoreboard.exact_departures, env.scoreboard.held_frames,
+                           env.scoreboard.window_checked));
+    if (env.scoreboard.held_frames < 3)
+      tb_log::error($sformatf("windows: %0d frames held by a window, expected at least 3",
+                              env.scoreboard.held_frames));
+  endtask
+
+  // A commit made before the old table has reached its first window stays pending until the
+  // horizon reaches its base time, and the admin half stays closed meanwhile
+  task window_switch_pending();
+    int egress = 1;
+    tb_commit_e outcome;
+    tb_window_table admin;
+    tb_time_t old_tod;
+    bit [31:0] value;
+    bit refused;
+    longint starts[$];
+    longint stops[$];
+    window_setup(egress);
+
+    // Old table 45 us ahead, then the new one 36 us after its base
+    starts = '{12_000};
+    stops = '{14_000};
+    admin = windows(20_000, starts, stops);
+    old_tod = tod_ahead(45_000);
+    commit_windows(egress, admin, old_tod, outcome);
+    if (outcome != COMMIT_TAKEN) tb_log::error("windows: the old table must be taken");
+    starts = '{3_000};
+    stops = '{5_000};
+    admin = windows(16_000, starts, stops);
+    commit_windows(egress, admin, old_tod + ns(36_000), outcome);
+    if (outcome != COMMIT_TAKEN) tb_log::error("windows: the new table must be taken");
+    expect_pending(egress, 1);
+
+    // An entry write while the commit is pending is refused
+    env.apb.transfer(1, hfg_regs_pkg::ADDR_WINDOW_WRITE, 32'h1, 4'hF, value, refused);
+    if (!refused) tb_log::error("windows: WINDOW_WRITE taken while the switch is pending");
+    env.apb.read(hfg_regs_pkg::ADDR_ERROR_STATUS, value);
+    if (refused && !value[4]) tb_log::error("windows: sticky APB error not set by the refused write");
+    if (value[4]) env.apb.write(hfg_regs_pkg::ADDR_ERROR_STATUS, 32'h10);
+    report_progress("window_switch_pending checked");
+    env.drain();
+  endtask
+
   // Tables out of order, overlapping or past the cycle time are refused
   task window_faults();
     int egress = 1;
