@@ -394,6 +394,24 @@ class tb_scoreboard;
     decided_high = time_model.lt(frame.last_cycle + booking_slack);
     gone_low = 0;
     gone_high = 0;
+
+    // Protected frames booked while a request waits leave ahead of it, so the next-free time seen
+    // here can lie past a window that held the request's first candidate. Such a request starts
+    // only after its retry at that window's end.
+    begin
+      tb_time_t first = tb_time::floor_bt(frame.tail_lt) + tb_time::from_latency(cfg.sf_latency);
+      tb_time_t a;
+      tb_time_t b;
+      if (time_model.lt(frame.last_cycle) + min_latency > first)
+        first = time_model.lt(frame.last_cycle) + min_latency;
+      if (first < start_high && !model.window_pass(port, first, first + duration, as_of, a, b) &&
+          b <= start_high) begin
+        longint retry = model.retry_cycle(b, frame.last_cycle) + 3 + model.retry_slack;
+        decided_high = time_model.lt(retry);
+        if (decided_high + min_latency > start_high) start_high = decided_high + min_latency;
+      end
+    end
+
     for (int tries = 0; tries < 4 * NUM_WINDOWS + 8; tries++) begin
       tb_time_t a;
       tb_time_t b;
