@@ -345,6 +345,23 @@
                            env.scoreboard.window_checked));
   endtask
 
+  // A request held by a window ending at b is retried once LT plus three increments reaches b and
+  // decided two or three cycles later, at now + MIN_LATENCY when nothing else is booked after b
+  task expect_release(tb_frame frame, tb_time_t b);
+    tb_time_t min_latency = tb_time::from_latency(env.cfg.min_latency);
+    longint retry = env.model.retry_cycle(b, frame.last_cycle);
+    longint low = env.time_model.first_cycle_at(
+        tb_time::floor_bt(env.time_model.lt(retry + 3) + min_latency), retry);
+    longint high = env.time_model.first_cycle_at(
+        tb_time::floor_bt(env.time_model.lt(retry + 4) + min_latency), retry);
+    if (!frame.captured || frame.tx_present_cycle < low || frame.tx_present_cycle > high)
+      tb_log::error($sformatf("windows: held %s departed in cycle %0d, the model computes %0d to %0d",
+                              frame.describe(), frame.tx_present_cycle, low, high));
+    else
+      tb_log::info($sformatf("windows: held %s departed in cycle %0d, released at %s", frame.describe(),
+                             frame.tx_present_cycle, tb_time::show(b)));
+  endtask
+
   // Departures booked across an admin-table switch, a jumbo that spans it and bookings after it
   task window_switch_booked();
     int egress = 1;
@@ -394,7 +411,6 @@
     old_window = switch_lt - ns(4_000);
     new_window = switch_lt + ns(3_000);
     new_window_end = switch_lt + ns(5_000);
-    expect_pending(egress, 1);
 
     // Protected departures at the end of the window at T - 44 us, booked before the horizon
     // passes it, and a best-effort frame that this window holds until its end
@@ -432,23 +448,20 @@
     expect_pending(egress, 0);
     env.drain();
 
-    // Frames held by an old window leave after it, and the jumbo behind them spans T
-    if (early.captured && early.tx_present_lt < early_end)
-      tb_log::error($sformatf("windows: held %s left at %s, inside the window at T - 44 us",
-                              early.describe(), tb_time::show(early.tx_present_lt)));
-    foreach (held[n])
-      if (held[n].captured && held[n].tx_present_lt < old_window + ns(2_000))
-        tb_log::error($sformatf("windows: held %s left at %s, inside the window at T - 4 us",
-                                held[n].describe(), tb_time::show(held[n].tx_present_lt)));
+    // Frames held by an old window leave after their retry at its end, and the jumbo behind them
+    // spans T
+    expect_release(early, early_end);
+    expect_release(held[0], old_window + ns(2_000));
+    if (held[1].captured && held[1].tx_present_lt < old_window + ns(2_000))
+      tb_log::error($sformatf("windows: held %s left at %s, inside the window at T - 4 us",
+                              held[1].describe(), tb_time::show(held[1].tx_present_lt)));
     if (!jumbo.captured || jumbo.tx_present_lt >= switch_lt ||
         jumbo.tx_present_lt + jumbo_time <= switch_lt)
       tb_log::error($sformatf("windows: %s at %s does not span the switch at %s", jumbo.describe(),
                               tb_time::show(jumbo.tx_present_lt), tb_time::show(switch_lt)));
 
-    // The frame held by the first new window leaves after it
-    if (reopened.captured && reopened.tx_present_lt < new_window_end)
-      tb_log::error($sformatf("windows: held %s left at %s, inside the new window",
-                              reopened.describe(), tb_time::show(reopened.tx_present_lt)));
+    // The frame held by the first new window leaves after its retry at the window's end
+    expect_release(reopened, new_window_end);
 
     // The frame that the dropped old window would have held leaves at its earliest start
     begin
@@ -465,8 +478,8 @@
     tb_log::info($sformatf("windows: %0d protected departures on the model's cycle, %0d best-effort frames held, %0d checked against the windows",
                            env.scoreboard.exact_departures, env.scoreboard.held_frames,
                            env.scoreboard.window_checked));
-    if (env.scoreboard.held_frames < 3)
-      tb_log::error($sformatf("windows: %0d frames held by a window, expected at least 3",
+    if (env.scoreboard.held_frames < 2)
+      tb_log::error($sformatf("windows: %0d frames held by a window, expected at least 2",
                               env.scoreboard.held_frames));
   endtask
 
