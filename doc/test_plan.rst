@@ -124,7 +124,7 @@ Corner cases
      - Cover points
    * - A cut-through frame stomped after its head has left, on a bad FCS or a tap that runs dry
      - ``top_stomp``, ``top_ct_abandon``
-     - ``ct_stomp_after_head``, ``ct_stomp_tap_dry``, ``ct_stomp_tap_empty``, ``outcome_stomp``
+     - ``ct_stomp_after_head``, ``outcome_stomp``
    * - A cut-through frame with a bad FCS dropped before its launch
      - ``top_ct_abandon``
      - ``drop_ct_bad_tail``
@@ -135,7 +135,7 @@ Corner cases
        so the tap faults and the frame leaves cut short and stomped, then a cut-through frame from
        an ingress MAC that idles in most cycles, so the tap runs dry
      - ``top_tap_fault``
-     - ``outcome_tap_fault``, ``error_tap_fault``, ``outcome_stomp``
+     - ``outcome_tap_fault``, ``error_tap_fault``, ``outcome_stomp``, ``ct_stomp_tap_dry``
    * - A best-effort frame booked behind a launch that the TX MAC holds, until its guard limit before
        a window has passed
      - ``top_drop_late``

@@ -52,8 +52,11 @@ module hfg_top_cover
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign launch_waiting[port] = u_launcher.g_port[port].launch_port.head_valid;
+    // Take the last and stomp marks from the output stage, because a beat that ends a dry or
+    // empty tap gets both marks there and not in the launch port's own beat.
     assign launch_stomp_sent[port] = u_launcher.g_port[port].launch_port.go &&
-        u_launcher.g_port[port].launch_port.beat.last && u_launcher.g_port[port].launch_port.beat.stomp;
+        u_launcher.g_port[port].launch_port.insert.last_out &&
+        u_launcher.g_port[port].launch_port.insert.stomp_out;
     assign launch_stomp_dry[port] = u_launcher.g_port[port].launch_port.go_dry;
     assign launch_stomp_empty[port] = u_launcher.g_port[port].launch_port.go_empty;
     assign protected_queue_full[port] = !u_booker.g_calendar[port].calendar.protected_space;
