@@ -78,12 +78,12 @@ module hfg_launch_queue
 
   // Strictly past over the booking width in use, as bt_past is over the whole booking time
   function automatic logic book_past(bt_t target, bt_t now);
-    // Only the two top bits of the shifted difference decide.
+    // Subtract by the prefix adder, because the departure reaches this compare late in the cycle
     /* verilator lint_off UNUSEDSIGNAL */
-    bt_t difference;
+    word_t difference;
     /* verilator lint_on UNUSEDSIGNAL */
-    difference = (target - now) << (BT_W - BOOK_W);
-    return difference[BT_W-1:BT_W-2] != '0;
+    difference = prefix_sum(word_t'(target), ~word_t'(now), 1'b1);
+    return difference[BOOK_W-1:BOOK_W-2] != '0;
   endfunction
 
   // Accept while a slot is free
