@@ -4,9 +4,9 @@ Design review
 The architecture was checked against concrete failing cases before the RTL was written. Cases 1 to
 10 come from that check, cases 11 to 15 from a second reading of the plan, cases 16 to 25 from a
 reading of the RTL, cases 26 to 30 from a reading of the time base, the aging and the testbench
-model, and case 31 from the tests written for the cover points. Each row gives the failing case,
-its severity, the fix now in the design (or the reason for none) and the test or run that covers
-it. Test names are those of ``dv/tests.list``.
+model, case 31 from the tests written for the cover points, and case 32 from the synthesis of the
+small build. Each row gives the failing case, its severity, the fix now in the design (or the
+reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -297,3 +297,13 @@ it. Test names are those of ``dv/tests.list``.
        tail record at once and queues each port's releases, which needs its own bound. Frames are
        refused late, and none is lost or corrupted.
      - ``top_staging_overflow`` and ``top_dropped_burst``, both listed as known failing
+   * - 32
+     - In the whole small build at 425 MHz and the slow corner, the path from a calendar's departure
+       aging mark through the hand-over into the head register of an empty launcher queue missed
+       the clock by 16 ps. The mark selects the start and guard limit of a late departure, and the
+       launcher then subtracts the two to mark an open guard limit.
+     - moderate
+     - The launcher's past test, which marks an open guard limit and scans the queued slots, uses
+       the prefix adder of the launcher's time compares. The cycle of every launch is unchanged.
+     - ``make synth BUILD=small`` (met with 16 ps to spare, the latest path now in the time base);
+       ``launcher_unit`` and the top-level launcher tests
