@@ -11,6 +11,7 @@
       "ct_second_tap": ct_second_tap();
       "admit_fill": admit_fill();
       "tx_stall_long": tx_stall_long();
+      "drop_storm": drop_storm();
       default: found = 0;
     endcase
   endtask
@@ -857,4 +858,289 @@
     if (after_stall < 132)
       tb_log::error($sformatf("tx_stall_long: only %0d frames left after the stall", after_stall));
     check_sticky_errors(32'h1, 32'h0);
+  endtask
+
+  // Cells that a frame of a given length takes in the buffer
+  function int frame_cells(int length);
+    return (length + 255) / 256;
+  endfunction
+
+  // Cells of the frames registered from an index on whose first beat came by a cycle
+  function int cells_started(int first, longint cycle);
+    int cells = 0;
+    for (int i = first; i < env.model.frames.size(); i++)
+      if (env.model.frames[i].started && env.model.frames[i].first_cycle <= cycle)
+        cells += frame_cells(env.model.frames[i].length());
+    return cells;
+  endfunction
+
+  // Read a free-cell register and check it against its bounds
+  task check_cells(bit [15:0] address, string what, longint low_bound, longint high_bound,
+                   output longint value);
+    bit [31:0] data;
+    env.apb.read(address, data);
+    value = data;
+    tb_log::info($sformatf("drop_storm: %s %s is %0d in cycle %0d, expected %0d to %0d",
+                           what, (address == 16'h0804) ? "FREE_CELLS_LOW" : "FREE_CELLS", value,
+                           env.sys.cycle, low_bound, high_bound));
+    if (value < low_bound || value > high_bound)
+      tb_log::error($sformatf("drop_storm: %s %s is %0d, expected %0d to %0d", what,
+                              (address == 16'h0804) ? "FREE_CELLS_LOW" : "FREE_CELLS", value,
+                              low_bound, high_bound));
+  endtask
+
+  // Allow more outcomes to every frame from its first beat on, in whatever order the ports start
+  // their frames, until a replay decides them after the traffic
+  task open_started(tb_outcomes_t outcomes);
+    int first = 0;
+    bit opened[$];
+    forever begin
+      @(posedge env.sys.clk);
+      while (opened.size() < env.model.frames.size()) opened.push_back(0);
+      for (int i = first; i < env.model.frames.size(); i++)
+        if (env.model.frames[i].started && !opened[i]) begin
+          env.model.frames[i].may |= outcomes;
+          opened[i] = 1;
+        end
+      while (first < opened.size() && opened[first]) first++;
+    end
+  endtask
+
+  // Every port sends a jumbo frame to a stalled egress whose best-effort queue is full, all of
+  // them ending in the same cycle, so that the calendar drops them at once and waits for their
+  // cells. From the second round on, each jumbo frame is followed by more and more 64-byte frames
+  // to the same egress, which are dropped too. Each port sends 64-byte frames to another egress
+  // at line rate before its jumbo frame and one beat per cycle after the frames to the stalled
+  // egress, so that admission refuses some of them.
+  task drop_storm();
+    int stalled = 1;
+    int feeder = 0;
+    int rounds = 4;
+    int lead_frames = 16;
+    int burst_frames = 24;
+    int other[NUM_PORTS];
+    tb_frame fill = env.catalog.get(0, 0, 64, 0);
+    tb_frame jumbo = env.catalog.get(0, 0, MAX_FRAME_BYTES, 1);
+    tb_frame short_frame = env.catalog.get(1, 0, 64, 0);
+    tb_frame short_dropped = env.catalog.get(0, 0, 64, 1);
+    tb_frame to_stalled[$];
+    tb_frame shorts[$];
+    tb_admission admission = new(env.model, env.rx);
+    tb_queue_replay queues = new();
+    int fill_frames;
+    int held_fill;
+    int jumbo_cells;
+    int expected_drops;
+    int refused_total = 0;
+    int burst_refused = 0;
+    int stalled_out = 0;
+    longint held_level;
+    longint held_high;
+    longint release_wait;
+    longint stall_from;
+    longint counted;
+    longint lowest = NUM_CELLS;
+    setup();
+
+    // The stalled port holds its launcher, departure queue and best-effort queue, and four more
+    // frames are dropped
+    held_fill = queues.bookings + queues.waiting;
+    fill_frames = held_fill + 4;
+    held_level = NUM_CELLS - held_fill;
+
+    // The specification does not say when a frame that the launcher holds gives back its cells,
+    // so the four frames in the stalled launcher may have done so already
+    held_high = held_level + 4;
+    jumbo_cells = NUM_PORTS * frame_cells(MAX_FRAME_BYTES);
+    expected_drops = fill_frames - held_fill;
+
+    // Flows: the feeder fills the stalled port, every port sends jumbo frames there and 64-byte
+    // frames to the next port that is not stalled
+    flow_for(feeder, fill, stalled, 0, FWD_STORE);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      other[p] = (p + 1) % NUM_PORTS;
+      if (other[p] == stalled) other[p] = (other[p] + 1) % NUM_PORTS;
+      flow_for(p, jumbo, stalled, 0, FWD_STORE);
+      flow_for(p, short_frame, other[p], (p % 2) ? 6 : 0, FWD_STORE);
+    end
+
+    // Stall the egress until the rounds are over, and let the replays decide the drops
+    stall_from = env.sys.cycle + 100;
+    env.tx[stalled].stall(stall_from, 1_000_000);
+    env.scoreboard.late_ok[stalled] = 1;
+    env.model.queue_full_ok[stalled] = 1;
+    fork
+      open_started(drop_bit(DROP_ADMIT) | drop_bit(DROP_LOOKUP_MISS));
+    join_none
+    tb_log::info($sformatf("drop_storm: port %0d stalls from cycle %0d, port %0d fills it with %0d frames",
+                           stalled, stall_from, feeder, fill_frames));
+
+    // Fill the stalled port
+    env.wait_cycle(stall_from);
+    for (int n = 0; n < fill_frames; n++) env.send(feeder, fill.copy());
+    while (env.rx[feeder].busy()) @(posedge env.sys.clk);
+    repeat (400) @(posedge env.sys.clk);
+    env.regs.read_counter(stalled, COUNT_QUEUE_FULL_DROP, counted);
+    report_progress($sformatf("drop_storm queues filled by cycle %0d with %0d frames dropped",
+                              env.sys.cycle, counted));
+
+    for (int r = 0; r < rounds; r++) begin
+      int round_first = env.model.frames.size();
+      int trailing = 2 * r;
+      int round_shorts = shorts.size();
+      int round_stalled = to_stalled.size();
+      longint longest_hold = 0;
+      longint start;
+      longint last_beat;
+      longint value;
+
+      // Restart the watermark with only the held frames in the buffer. A port may keep a spare
+      // cell, which the specification does not place, so each port is allowed one.
+      env.apb.write(16'h0808, 32'h1);
+      check_cells(16'h0804, $sformatf("round %0d restart", r), held_level - NUM_PORTS, held_high,
+                  value);
+
+      // Line-rate 64-byte frames on every port, then a jumbo frame on every port in one cycle,
+      // then 64-byte frames back to back
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int n = 0; n < lead_frames; n++) begin
+          tb_frame frame = short_frame.copy();
+          env.send(p, frame);
+          shorts.push_back(frame);
+        end
+      // The calendar takes no tail request while four dropped frames wait for their cells, and
+      // the specification gives the free list one release per cycle but no rate for the release
+      // of a dropped frame. So the frames behind a dropped frame may be decided this much later,
+      // which allows two cycles per cell and eight per frame of every frame of the storm.
+      release_wait = NUM_PORTS + 2 * (jumbo_cells + NUM_PORTS * trailing) +
+                     8 * NUM_PORTS * (1 + trailing);
+      start = env.sys.cycle + 13 * lead_frames + 60;
+      last_beat = start + MAX_FRAME_BYTES / 8 - 1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        tb_frame frame = jumbo.copy();
+        send_at(p, frame, start);
+        to_stalled.push_back(frame);
+        for (int n = 0; n < trailing; n++) begin
+          frame = short_dropped.copy();
+          send_burst(p, frame);
+          to_stalled.push_back(frame);
+        end
+
+        // Start each port's burst up to seven cycles late, so that some port meets the cycle in
+        // which a place frees
+        for (int n = 0; n < burst_frames; n++) begin
+          frame = short_frame.copy();
+          frame.decision_delay = int'(release_wait) + (n + 1) * (NUM_PORTS - 1);
+          if (n == 0) send_at(p, frame, last_beat + 8 * trailing + 1 + p % 8);
+          else send_burst(p, frame);
+          shorts.push_back(frame);
+        end
+      end
+      expected_drops += NUM_PORTS * (1 + trailing);
+      env.wait_cycle(start + 2);
+      for (int j = round_stalled; j < to_stalled.size(); j++)
+        if (to_stalled[j].length() == MAX_FRAME_BYTES &&
+            (!to_stalled[j].started || to_stalled[j].first_cycle != start))
+          tb_log::error($sformatf("drop_storm: %s started in cycle %0d, expected %0d",
+                                  to_stalled[j].describe(), to_stalled[j].first_cycle, start));
+      report_progress($sformatf("drop_storm round %0d: jumbo frames from cycle %0d to %0d, %0d more frames dropped behind each",
+                                r, start, last_beat, trailing));
+
+      // While the calendar waits for the cells, the level holds every jumbo frame less at most
+      // one release per cycle since the last beats, and never less than every cell taken since
+      // the restart
+      env.wait_cycle(last_beat + 4);
+      while (env.sys.cycle < last_beat + release_wait) begin
+        longint cycle = env.sys.cycle;
+        check_cells(16'h0800, $sformatf("round %0d storm", r),
+                    held_level - cells_started(round_first, cycle + 8) - NUM_PORTS,
+                    held_high - jumbo_cells + 2 * NUM_PORTS + (cycle + 8 - last_beat), value);
+        if (value < lowest) lowest = value;
+        repeat (120) @(posedge env.sys.clk);
+      end
+
+      // Once the 64-byte frames have left, every jumbo frame's cells are back
+      foreach (env.rx[p]) while (env.rx[p].busy()) @(posedge env.sys.clk);
+      env.drain(1500);
+      check_cells(16'h0800, $sformatf("round %0d after", r), held_level - NUM_PORTS, held_high,
+                  value);
+      check_cells(16'h0804, $sformatf("round %0d after", r),
+                  held_level - cells_started(round_first, env.sys.cycle) - NUM_PORTS,
+                  held_high - jumbo_cells + 2 * NUM_PORTS, value);
+      if (value < lowest) lowest = value;
+
+      // How long the tail requests of the 64-byte frames waited behind the dropped frames
+      for (int i = round_shorts; i < shorts.size(); i++)
+        if (shorts[i].captured && shorts[i].tx_present_cycle - shorts[i].last_cycle > longest_hold)
+          longest_hold = shorts[i].tx_present_cycle - shorts[i].last_cycle;
+      tb_log::info($sformatf("drop_storm: round %0d, 64-byte frames left at most %0d cycles after their last beat",
+                             r, longest_hold));
+      report_progress($sformatf("drop_storm round %0d over in cycle %0d", r, env.sys.cycle));
+    end
+
+    // Let the stalled port go and drain it
+    env.tx[stalled].stall(stall_from, env.sys.cycle + 50 - stall_from);
+    tb_log::info($sformatf("drop_storm: port %0d stalled for %0d cycles", stalled,
+                           env.sys.cycle + 50 - stall_from));
+    env.drain(4000, 1_000_000);
+    report_progress("drop_storm drained");
+
+    // Decide admission exactly, then the queues of the stalled port, which has no departure
+    // during the stall and so has exact verdicts
+    admission.predict();
+    queues.predict(env.model, env.scoreboard, stalled);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.regs.read_counter(p, COUNT_ADMIT_DROP, counted);
+      tb_log::info($sformatf("drop_storm: port %0d ADMIT_DROP %0d, replay predicts %0d",
+                             p, counted, admission.refused_count[p]));
+      refused_total += admission.refused_count[p];
+    end
+
+    // Back-to-back 64-byte frames fill the eight places only where eight of them fit in the hold,
+    // which is so in the large build and not in the small one
+    foreach (shorts[i]) if (shorts[i].may == drop_bit(DROP_ADMIT)) burst_refused++;
+    if (admission.hold + 6 >= 8 * 8 && burst_refused == 0)
+      tb_log::error("drop_storm: admission refused no 64-byte frame, so the bursts missed the limit");
+    tb_log::info($sformatf("drop_storm: %0d frames refused one cycle before a place freed, %0d admitted in the first cycle of a free place",
+                           admission.refused_at_edge, admission.admitted_at_edge));
+    if (admission.hold + 6 >= 8 * 8 && (admission.refused_at_edge == 0 ||
+                                        admission.admitted_at_edge == 0))
+      tb_log::error("drop_storm: the bursts missed the cycle in which a place frees");
+    foreach (to_stalled[j]) begin
+      if (to_stalled[j].may == drop_bit(DROP_ADMIT))
+        tb_log::error($sformatf("drop_storm: %s was refused at admission, so it missed the storm",
+                                to_stalled[j].describe()));
+      if (to_stalled[j].captured) stalled_out++;
+    end
+    if (stalled_out != 0)
+      tb_log::error($sformatf("drop_storm: %0d frames of the storm left the stalled port",
+                              stalled_out));
+    if (queues.dropped_low[0] != queues.dropped_high[0] || queues.dropped_low[1] != 0)
+      tb_log::error($sformatf("drop_storm: the replay leaves %0d to %0d drops open",
+                              queues.dropped_low[0], queues.dropped_high[0]));
+    if (queues.dropped_low[0] != expected_drops)
+      tb_log::error($sformatf("drop_storm: the replay drops %0d frames, expected %0d",
+                              queues.dropped_low[0], expected_drops));
+    env.regs.read_counter(stalled, COUNT_QUEUE_FULL_DROP, counted);
+    tb_log::info($sformatf("drop_storm: QUEUE_FULL_DROP of port %0d is %0d, replay predicts %0d",
+                           stalled, counted, queues.dropped_low[0]));
+    if (counted != queues.dropped_low[0])
+      tb_log::error($sformatf("drop_storm: QUEUE_FULL_DROP of port %0d is %0d, expected %0d",
+                              stalled, counted, queues.dropped_low[0]));
+
+    // No frame went without a cell, and the free list stayed above the reserve
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      tb_counter_e checked[3] = '{COUNT_NO_CELL_DROP, COUNT_RESERVE_DROP, COUNT_OVERFLOW_DROP};
+      foreach (checked[c]) begin
+        env.regs.read_counter(p, checked[c], counted);
+        if (counted != 0)
+          tb_log::error($sformatf("drop_storm: %s of port %0d is %0d, expected 0",
+                                  checked[c].name(), p, counted));
+      end
+    end
+    tb_log::info($sformatf("drop_storm: %0d rounds, %0d frames to the stalled port, %0d 64-byte frames to the others, %0d refused, lowest free-cell level read %0d of %0d",
+                           rounds, to_stalled.size(), shorts.size(), refused_total, lowest, NUM_CELLS));
+    check_sticky_errors((env.scoreboard.late_low[stalled] != 0) ? 32'h1 : 32'h0,
+                        (env.scoreboard.late_low[stalled] != env.scoreboard.late_high[stalled]) ?
+                        32'h1 : 32'h0);
   endtask
