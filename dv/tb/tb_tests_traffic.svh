@@ -878,14 +878,14 @@
   task check_cells(bit [15:0] address, string what, longint low_bound, longint high_bound,
                    output longint value);
     bit [31:0] data;
+    string name = "FREE_CELLS";
+    if (address == 16'h0804) name = "FREE_CELLS_LOW";
     env.apb.read(address, data);
     value = data;
-    tb_log::info($sformatf("drop_storm: %s %s is %0d in cycle %0d, expected %0d to %0d",
-                           what, (address == 16'h0804) ? "FREE_CELLS_LOW" : "FREE_CELLS", value,
-                           env.sys.cycle, low_bound, high_bound));
+    tb_log::info($sformatf("drop_storm: %s %s is %0d in cycle %0d, expected %0d to %0d", what, name,
+                           value, env.sys.cycle, low_bound, high_bound));
     if (value < low_bound || value > high_bound)
-      tb_log::error($sformatf("drop_storm: %s %s is %0d, expected %0d to %0d", what,
-                              (address == 16'h0804) ? "FREE_CELLS_LOW" : "FREE_CELLS", value,
+      tb_log::error($sformatf("drop_storm: %s %s is %0d, expected %0d to %0d", what, name, value,
                               low_bound, high_bound));
   endtask
 
