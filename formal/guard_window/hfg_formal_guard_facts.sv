@@ -4,12 +4,15 @@ module hfg_formal_guard_facts
   import hfg_booker_pkg::*;
 #(
     // Facts to assert, one bit each
-    parameter logic [7:0] CHECKED = '1
+    parameter logic [9:0] CHECKED = '1,
+    // Assume the facts instead, to join them
+    parameter bit         ASSUME  = 1'b0
 ) (
     input logic                                check,
     input window_count_t                       count,
     input window_ns_t                          cycle_time,
     input window_entry_t [WINDOW_ENTRIES-1:0] entries,
+    input bt_t                                 table_base,
     input bt_t                                 cursor,
     input logic                                stepped,
     input bt_t                                 place_base,
@@ -27,7 +30,7 @@ module hfg_formal_guard_facts
     input fine_t                               finish
 );
 
-  localparam int unsigned TERMS = 8;
+  localparam int unsigned TERMS = 10;
   localparam bt_t NS = bt_t'(1) << BT_FRAC_W;
 
   bt_t                cycle;
@@ -91,13 +94,31 @@ module hfg_formal_guard_facts
 
     // Booking starts near the cycle that now lies in
     holds[6] = (start - cursor + (NS << 25)) < ((NS << 25) + (NS << 26));
+
+    // Window the calendar was at is the first of the table, unless one was passed
+    holds[8] = stepped || ((place_base == table_base) && (place_index == '0));
+
+    // Booking lasts less than 2^16 ns
+    holds[9] = (finish - bt_to_fine(start)) < bt_to_fine(NS << 16);
   end
 
-  always_comb begin
-    if (check) begin
-      for (int unsigned term = 0; term < TERMS; term++) begin
-        if (CHECKED[term]) begin
-          assert (holds[term]);
+  if (ASSUME) begin : g_assume
+    always_comb begin
+      if (check) begin
+        for (int unsigned term = 0; term < TERMS; term++) begin
+          if (CHECKED[term]) begin
+            assume (holds[term]);
+          end
+        end
+      end
+    end
+  end else begin : g_assert
+    always_comb begin
+      if (check) begin
+        for (int unsigned term = 0; term < TERMS; term++) begin
+          if (CHECKED[term]) begin
+            assert (holds[term]);
+          end
         end
       end
     end

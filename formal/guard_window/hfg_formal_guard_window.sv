@@ -7,7 +7,7 @@ module hfg_formal_guard_window
     parameter bit FIXED_SETTINGS  = 1'b0,
     parameter bit LEMMAS          = 1'b0,
     // Facts of each booking that this proof asserts, one bit each
-    parameter logic [7:0] FACTS   = '1
+    parameter logic [9:0] FACTS   = '1
 ) (
     input logic                           clk,
     input incr_t                          free_increment,
@@ -125,6 +125,7 @@ module hfg_formal_guard_window
     window_t                            next_expected_q;
     place_t                             previous_q;
     logic                               stepped_q;
+    logic                               held_q;
     logic                               commit;
     logic                               push;
     logic                               best_effort;
@@ -194,6 +195,21 @@ module hfg_formal_guard_window
         cover (active_q && push && best_effort && !departure.cut_through);
         cover (active_q && push && best_effort &&
                bench.booker.g_calendar[port].window_tracker.view_contract.passed_valid_q);
+        cover (active_q && bench.booker.g_calendar[port].calendar.tail_hold);
+        cover (active_q && push && best_effort && held_q);
+        cover (active_q && push && best_effort && !departure.cut_through &&
+               (bench.booker.g_calendar[port].calendar.departure_count != '0));
+      end
+    end
+
+    // Note a best-effort request held by a window until it is booked or dropped
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q <= 1'b0;
+      end else if (bench.booker.g_calendar[port].calendar.tail_hold) begin
+        held_q <= 1'b1;
+      end else if (bench.booker.g_calendar[port].calendar.best_effort_pop) begin
+        held_q <= 1'b0;
       end
     end
 
@@ -264,6 +280,7 @@ module hfg_formal_guard_window
     ) facts (
         .check         (rst_n && active_q && push && best_effort),
         .count         (count_q),
+        .table_base    (bench.booker.g_calendar[port].window_tracker.view_contract.base_q),
         .cycle_time    (bench.booker.g_calendar[port].window_tracker.view_contract.cycle_q),
         .entries       (entry_q),
         .cursor        (cursor_q),
