@@ -239,7 +239,7 @@ module hfg_formal_guard_join
   // Count a window before the table base only once a window has been passed
   assign window_exists = free_stepped || (window_base >= table_base);
 
-  // Windows tested and passed on the same line
+  // Place the windows tested and passed on the same line
   assign current_limit = place_base + span(free_entries[free_place_index].start) - guard_period;
   assign current_stop = place_base + span(free_entries[free_place_index].stop);
   assign next_limit = next_base + span(free_entries[next_index].start) - guard_period;
@@ -283,7 +283,8 @@ module hfg_formal_guard_join
         ((free_cycle_shift == SAME) && (free_index < free_place_index));
   end
 
-  assign ordered = (current_limit <= next_limit) && (!window_later || (window_start - guard_period >= next_limit)) &&
+  assign ordered = (current_limit <= next_limit) &&
+      (!window_later || (window_start - guard_period >= next_limit)) &&
       (!window_earlier || !window_exists || (free_stepped && (window_stop <= previous_stop)));
 
   // Stage 5: booking ends by the window's start less the guard band and one period, or starts
