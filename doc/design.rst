@@ -764,17 +764,17 @@ every top-level test checks the properties at the large and small sizes.
      - No best-effort frame enters a guarded window (booker against the tracker contract)
      - Bounded, 9 cycles from reset
      - smtbmc yices
-     - 78
+     - 155
    * - ``guard_window/table``
      - The windows tested are those of the table (booker against the tracker contract)
      - Bounded, 9 cycles from reset
      - smtbmc yices
-     - 164
+     - 301
    * - ``guard_window/place``
      - The windows tested and the booking lie near now (booker against the tracker contract)
      - Bounded, 9 cycles from reset
      - smtbmc yices
-     - 58
+     - 128
    * - ``guard_window/tracker``
      - The window tracker keeps the window view contract
      - Unbounded, 3-induction
@@ -785,6 +785,11 @@ every top-level test checks the properties at the large and small sizes.
      - Unbounded, combinational
      - smtbmc bitwuzla
      - 20
+   * - ``guard_window/join``
+     - The facts of the three booking proofs keep a best-effort booking clear of every window
+     - Unbounded, 1-induction over six stages
+     - smtbmc bitwuzla
+     - 124
    * - ``frame_once/mode``
      - Every frame is forwarded or dropped exactly once (mode selector)
      - Unbounded, 2-induction
@@ -798,8 +803,9 @@ every top-level test checks the properties at the large and small sizes.
 
 The seconds are those of ``make formal`` with eight proofs at a time on the build machine with
 little other load. Under full load from other jobs the same proofs took two to five times as long.
-The five guard-window rows were measured with ``formal/run.py --only`` on those proofs alone, three
-at a time, while other jobs loaded the machine.
+The three bounded guard-window rows were measured with ``formal/run.py --only`` on those proofs
+alone, three at a time, and ``guard_window/join`` on its own, while other jobs kept the load of the
+eight-core machine above 40. The tracker and adder proofs were not run again.
 
 Free list
 ~~~~~~~~~
@@ -910,9 +916,9 @@ induction (``booking_induction``) are those of the overlap proof.
 Guarded windows
 ~~~~~~~~~~~~~~~
 
-The guard-window property is proved in five parts that share the window view contract
-``hfg_formal_window_view``. The contract follows the committed table of a port and the window the
-tracker is at, and states what the tracker offers the calendar:
+The guard-window property is proved in six parts. Five of them share the window view contract
+``hfg_formal_window_view``, and the sixth joins their facts. The contract follows the committed
+table of a port and the window the tracker is at, and states what the tracker offers the calendar:
 
 - no window before a commit is accepted, and an accepted commit only while the view was not ready
   in that cycle and the one before, so that no best-effort step is under way,
@@ -955,22 +961,68 @@ are those of the settings. ``guard_window/place`` asserts that:
 
 - the window passed last is the one before in table order,
 - the window lies in the cycle that now lies in or in one on either side, and the booking starts
-  less than 2^25 ns before and less than 2^26 ns after the start of that cycle.
+  less than 2^25 ns before and less than 2^26 ns after the start of that cycle,
+- the window is the first of the table while none has been passed,
+- the booking lasts less than 2^16 ns.
 
-The three proofs share out these facts only to keep each within the limit. The windows of a table
-are in order and apart, which the calendar checks at commit, and a booking lasts less than 2^16 ns
-by the width of its duration. A booking with these facts therefore keeps clear of every window of
-the table, because each earlier window ends no later than the window passed last and each later
-window starts no earlier than the second window tested, and every time involved lies inside half
-the booking range. This last step is an argument, not a proof of its own in ``make formal``. The
-simulator checker ``hfg_formal_props_windows`` tests every booking against all windows directly.
+The three proofs share out these facts only to keep each within the limit. ``guard_window/join``
+proves that together they keep the booking clear of every window of the table. It reads the same
+facts module as the three proofs, with each fact assumed instead of asserted, over free inputs of
+the RTL widths. The table has one to four windows, in order and apart as the tracker checks them at
+commit. The guard band is below 2^16 ns and the period below 16 ns, the widths of the guard band
+register and of the increment's nanoseconds. The window the calendar was at is placed on zero,
+which loses no case because the facts and the claims read times only by their differences. Every
+time is then taken at its value nearest zero, on a line at 2^-40 ns that does not wrap, and the
+proof asserts in six stages:
+
+#. The booking, the two windows tested and the window passed last lie within half the booking
+   range (2^27 ns) of zero.
+#. The windows tested and passed are, on the line, the windows of the table that the facts name.
+#. On the line, the booking ends by the limit of the first window tested, or starts at its end or
+   later and ends by the limit of the second, and it starts at or after the end of the window
+   passed last.
+#. Every window of the table ends no later than any later entry starts.
+#. A later window of the table starts no earlier than the second window tested, and an earlier one
+   ends no later than the window passed last.
+#. The booking ends no later than the start of the window less the guard band and one period, or
+   starts at or after its end.
+
+The window of the last two stages is any entry of the table in the cycle of the window the calendar
+was at, in the cycle before or after it, or at any base at least two cycles away within the range
+of LT (2^48 ns). These far bases include every real one, so the proof needs no multiply by a cycle
+count. A window before the table base counts only once a window has been passed, because until then
+the calendar is at the first window of the table. The inputs are held from the first cycle and the
+stages follow one a cycle, so the 1-induction proves each stage from the ones before it and the
+proof holds for every input. The join itself is unbounded, but the facts that it joins hold only as
+far as the three booking proofs reach. The simulator checker ``hfg_formal_props_windows`` also tests
+every booking against all windows directly.
 
 The stand-in can accept a commit in the cycle after it and stand at any window that the horizon
-allows, so the first best-effort booking against a table in force comes in cycle 7 (cut-through) and
-cycle 10 (store-and-forward). Cover statements of the harness reach both, in cover mode at 11
-cycles, and a booking after a passed window. The three proofs are bounded at 9 cycles from reset,
-which holds the first cut-through booking of each port against a table in force, at any window that
-the horizon allows. The solver did not finish cycles 9 and 10 within the limit, so store-and-forward
-bookings lie beyond the bound and only the simulator checker tests them. The proofs do not reach a
-held best-effort request, a second commit, a full queue or a table whose cycle now lies in the past,
-which the booker testbench and the top-level window tests cover.
+allows. Cover statements of the harness, run in cover mode at 16 cycles, show when each case is
+first reached:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Best-effort case against a table in force
+     - First cycle
+   * - Cut-through booking
+     - 7
+   * - Booking after a passed window
+     - 7
+   * - Store-and-forward booking
+     - 10
+   * - Booking behind another departure of the port
+     - 10
+   * - Request held by a window
+     - 10
+   * - Held request booked after the window
+     - 14
+
+The three booking proofs are bounded at 9 cycles from reset, which holds the first cut-through
+booking of each port against a table in force, at any window that the horizon allows. At 11 cycles,
+which would hold the first store-and-forward booking, they take longer than the limit of ``make
+formal``. Store-and-forward bookings and held requests therefore lie beyond the bound, and only the
+simulator checker tests them. The stand-in takes one commit per port, so the proofs do
+not reach a second commit, and they do not reach a full queue or a table whose cycle now lies in
+the past. The booker testbench and the top-level window tests cover these cases.
