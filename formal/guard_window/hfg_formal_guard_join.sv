@@ -310,4 +310,13 @@ module hfg_formal_guard_join
     end
   end
 
+  // Reach the last stage with a window on either side of a booking past the current window
+  always_comb begin
+    if (stage_q >= 3'd5) begin
+      cover (window_exists && window_earlier && free_stepped && (start >= current_stop));
+      cover (window_exists && window_later && (free_cycle_shift == LATER));
+      cover (window_exists && window_later && !free_stepped && (finish > current_limit));
+    end
+  end
+
 endmodule
