@@ -789,7 +789,7 @@ every top-level test checks the properties at the large and small sizes.
      - The facts of the three booking proofs keep a best-effort booking clear of every window
      - Unbounded, 1-induction over six stages
      - smtbmc bitwuzla
-     - 124
+     - 104
    * - ``frame_once/mode``
      - Every frame is forwarded or dropped exactly once (mode selector)
      - Unbounded, 2-induction
@@ -993,7 +993,9 @@ of LT (2^48 ns). These far bases include every real one, so the proof needs no m
 count. A window before the table base counts only once a window has been passed, because until then
 the calendar is at the first window of the table. The inputs are held from the first cycle and the
 stages follow one a cycle, so the 1-induction proves each stage from the ones before it and the
-proof holds for every input. The join itself is unbounded, but the facts that it joins hold only as
+proof holds for every input. Cover statements, run in cover mode, reach the last stage with an
+earlier window and a booking past the current one, with a window two or more cycles later, and with
+a later window before any window has been passed. The join itself is unbounded, but the facts that it joins hold only as
 far as the three booking proofs reach. The simulator checker ``hfg_formal_props_windows`` also tests
 every booking against all windows directly.
 
