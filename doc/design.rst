@@ -969,11 +969,11 @@ The three proofs share out these facts only to keep each within the limit. ``gua
 proves that together they keep the booking clear of every window of the table. It reads the same
 facts module as the three proofs, with each fact assumed instead of asserted, over free inputs of
 the RTL widths. The table has one to four windows, in order and apart as the tracker checks them at
-commit. The guard band is below 2^16 ns and the period below 16 ns, the widths of the guard band
-register and of the increment's nanoseconds. The window the calendar was at is placed on zero,
-which loses no case because the facts and the claims read times only by their differences. Every
-time is then taken at its value nearest zero, on a line at 2^-40 ns that does not wrap, and the
-proof asserts in six stages:
+commit and as the harness of the three proofs assumes. The guard band is below 2^16 ns and the
+period below 16 ns, the widths of the guard band register and of the increment's nanoseconds. The
+window the calendar was at is placed on zero, which loses no case because the facts and the claims
+read times only by their differences. Every time is then taken at its value nearest zero, on a line
+at 2^-40 ns that does not wrap, and the proof asserts in six stages:
 
 #. The booking, the two windows tested and the window passed last lie within half the booking
    range (2^27 ns) of zero.
@@ -988,16 +988,16 @@ proof asserts in six stages:
    starts at or after its end.
 
 The window of the last two stages is any entry of the table in the cycle of the window the calendar
-was at, in the cycle before or after it, or at any base at least two cycles away within the range
-of LT (2^48 ns). These far bases include every real one, so the proof needs no multiply by a cycle
+was at, in the cycle before or after it, or at any base at least two cycles away within the range of
+LT (2^48 ns). These far bases include every real one, so the proof needs no multiply by a cycle
 count. A window before the table base counts only once a window has been passed, because until then
 the calendar is at the first window of the table. The inputs are held from the first cycle and the
 stages follow one a cycle, so the 1-induction proves each stage from the ones before it and the
 proof holds for every input. Cover statements, run in cover mode, reach the last stage with an
 earlier window and a booking past the current one, with a window two or more cycles later, and with
-a later window before any window has been passed. The join itself is unbounded, but the facts that it joins hold only as
-far as the three booking proofs reach. The simulator checker ``hfg_formal_props_windows`` also tests
-every booking against all windows directly.
+a later window before any window has been passed. The join itself is unbounded, but the facts that
+it joins hold only as far as the three booking proofs reach. The simulator checker
+``hfg_formal_props_windows`` also tests every booking against all windows directly.
 
 The stand-in can accept a commit in the cycle after it and stand at any window that the horizon
 allows. Cover statements of the harness, run in cover mode at 16 cycles, show when each case is
