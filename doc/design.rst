@@ -1024,9 +1024,9 @@ first reached:
 The three booking proofs are bounded at 9 cycles from reset, which holds the first cut-through
 booking of each port against a table in force, at any window that the horizon allows. At 11 cycles,
 which would hold the first store-and-forward booking, ``guard_window/place`` passed with bitwuzla
-but close to the limit of ``make formal`` and only with little other load, and ``guard_window`` did
-not finish with either solver in three times the limit. ``guard_window/table`` was not tried at that
-depth. Store-and-forward bookings and held requests therefore lie beyond the bound, and only the
-simulator checker tests them. The stand-in takes one commit per port, so the proofs do not reach a
-second commit, and they do not reach a full queue or a table whose cycle now lies in the past. The
+but close to the limit of ``make formal`` even with less load than above, and ``guard_window`` did
+not finish with either solver in nearly three times the limit. ``guard_window/table`` was not tried
+at that depth. Store-and-forward bookings and held requests therefore lie beyond the bound, and only
+the simulator checker tests them. The stand-in takes one commit per port, so the proofs do not reach
+a second commit, and they do not reach a full queue or a table whose cycle now lies in the past. The
 booker testbench and the top-level window tests cover these cases.
