@@ -8,6 +8,7 @@ dv/checkers/hfg_reset_sync_checker.sv
 dv/checkers/hfg_booker_checker.sv
 dv/checkers/hfg_booker_calendar_checker.sv
 dv/checkers/hfg_mode_select_checker.sv
+dv/checkers/hfg_mode_release_checker.sv
 dv/checkers/hfg_launcher_checker.sv
 dv/checkers/hfg_launcher_bind.sv
 dv/checkers/hfg_classifier_admit_checker.sv

@@ -19,6 +19,7 @@ rtl/booker/hfg_calendar.sv
 rtl/booker/hfg_booker.sv
 rtl/mode/hfg_mode_pkg.sv
 rtl/mode/hfg_mode_context.sv
+rtl/mode/hfg_mode_release.sv
 rtl/mode/hfg_mode_select.sv
 rtl/launcher/hfg_launch_pkg.sv
 rtl/launcher/hfg_launch_queue.sv

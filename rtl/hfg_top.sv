@@ -133,6 +133,7 @@ module hfg_top
   logic              [NUM_PORTS-1:0]             mode_booker_tail_valid;
   book_req_t         [NUM_PORTS-1:0]             mode_booker_tail;
   logic              [NUM_PORTS-1:0]             booker_mode_tail_ready;
+  logic              [NUM_PORTS-1:0]             booker_mode_tail_drop;
 
   // Booker, cell buffer and launcher
   logic              [NUM_PORTS-1:0]             booker_launch_valid;
@@ -252,6 +253,7 @@ module hfg_top
       .mode_booker_tail_valid         (mode_booker_tail_valid),
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
+      .booker_mode_tail_drop          (booker_mode_tail_drop),
       .mode_buffer_release_valid      (mode_buffer_release_valid),
       .mode_buffer_release            (mode_buffer_release),
       .buffer_mode_release_ready      (buffer_mode_release_ready),
@@ -278,6 +280,7 @@ module hfg_top
       .mode_booker_tail_valid         (mode_booker_tail_valid),
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
+      .booker_mode_tail_drop          (booker_mode_tail_drop),
       .time_booker_now                (time_bt_now),
       .time_booker_setup              (time_bt_setup),
       .time_booker_period             (time_bt_period),

@@ -37,8 +37,8 @@ module hfg_booker_calendar_checker
     input booker_event_t                           calendar_stats_event,
     input logic          [          NUM_PORTS-1:0] tail_request,
     input logic          [          NUM_PORTS-1:0] calendar_mode_tail_ready,
-    input logic                                    drop_space,
     input logic                                    intake_drop,
+    input logic          [          NUM_PORTS-1:0] calendar_mode_tail_drop,
     input book_req_t                               picked_request,
     input logic          [                    1:0] protected_inflight,
     input logic          [                    1:0] best_effort_inflight,
@@ -308,14 +308,14 @@ module hfg_booker_calendar_checker
         waited_q <= 0;
       end else if (!tail_request[ingress] || calendar_mode_tail_ready[ingress]) begin
         waited_q <= 0;
-      end else if (drop_space) begin
+      end else begin
         waited_q <= waited_q + 1;
       end
     end
 
     intake_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        tail_request[ingress] && drop_space |-> waited_q < NUM_PORTS - 1 ||
+        tail_request[ingress] |-> waited_q < NUM_PORTS - 1 ||
         calendar_mode_tail_ready[ingress])
     else $error("tail request of ingress %0d waited %0d cycles", ingress, $sampled(waited_q));
   end
@@ -330,6 +330,16 @@ module hfg_booker_calendar_checker
     $error(
         "request of ingress %0d dropped with room in its queue", $sampled(picked_request.ingress)
     );
+
+  // The ingress of a dropped request hears of it in the next cycle, and of nothing else
+  drop_told :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ##1 calendar_mode_tail_drop == ($past(
+      intake_drop
+  ) ? $past(
+      calendar_mode_tail_ready
+  ) : '0))
+  else $error("intake drop not told to its ingress");
 
   full_drop_counted :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -426,8 +436,8 @@ bind hfg_calendar hfg_booker_calendar_checker #(
     .calendar_stats_event    (calendar_stats_event),
     .tail_request            (tail_request),
     .calendar_mode_tail_ready(calendar_mode_tail_ready),
-    .drop_space              (drop_space),
     .intake_drop             (intake_drop),
+    .calendar_mode_tail_drop (calendar_mode_tail_drop),
     .picked_request          (picked_request),
     .protected_inflight      (protected_inflight),
     .best_effort_inflight    (best_effort_inflight),

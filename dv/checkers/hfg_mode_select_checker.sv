@@ -25,6 +25,8 @@ module hfg_mode_select_checker
     input release_req_t                     mode_buffer_release,
     input logic                             buffer_mode_release_ready,
     input logic             [NUM_PORTS-1:0] tail_matched,
+    input logic             [NUM_PORTS-1:0] tail_resolved,
+    input logic             [NUM_PORTS-1:0] tail_forward,
     input logic             [NUM_PORTS-1:0] head_cut_through,
     input logic             [NUM_PORTS-1:0] head_valid,
     input context_t         [NUM_PORTS-1:0] head_entry,
@@ -169,6 +171,19 @@ module hfg_mode_select_checker
     ))
     else $error("ingress %0d: tail record changed before it was taken", port);
 
+    // Nothing on the release path can hold a dropped tail record
+    drop_taken_at_once :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        tail_resolved[port] && !tail_forward[port] |-> mode_buffer_tail_ready[port])
+    else $error("ingress %0d: dropped tail record held", port);
+
+    // Only a stored frame is forwarded, so no loose cell is left behind
+    forward_stored :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        tail_resolved[port] && tail_forward[port] |-> buffer_mode_tail[port].stored &&
+        buffer_mode_tail[port].loose_cells == '0)
+    else $error("ingress %0d: forwarded tail record not stored", port);
+
     tail_ready_with_valid :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         mode_buffer_tail_ready[port] |-> buffer_mode_tail_valid[port])
@@ -220,6 +235,8 @@ bind hfg_mode_select hfg_mode_select_checker mode_select_checker (
     .mode_buffer_release            (mode_buffer_release),
     .buffer_mode_release_ready      (buffer_mode_release_ready),
     .tail_matched                   (tail_matched),
+    .tail_resolved                  (tail_resolved),
+    .tail_forward                   (tail_forward),
     .head_cut_through               (head_cut_through),
     .head_valid                     (head_valid),
     .head_entry                     (head_entry),

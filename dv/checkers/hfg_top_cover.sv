@@ -43,7 +43,6 @@ module hfg_top_cover
   logic [NUM_PORTS-1:0] protected_queue_full;
   logic [NUM_PORTS-1:0] best_effort_queue_full;
   logic [NUM_PORTS-1:0] departure_queue_full;
-  logic [NUM_PORTS-1:0] dropped_queue_full;
   logic [NUM_PORTS-1:0] header_queue_overflow;
   logic [NUM_PORTS-1:0] jumbo_deferred;
   logic [NUM_PORTS-1:0] jumbo_dropped;
@@ -62,7 +61,6 @@ module hfg_top_cover
     assign protected_queue_full[port] = !u_booker.g_calendar[port].calendar.protected_space;
     assign best_effort_queue_full[port] = !u_booker.g_calendar[port].calendar.best_effort_space;
     assign departure_queue_full[port] = !u_booker.g_calendar[port].calendar.departure_space;
-    assign dropped_queue_full[port] = u_booker.g_calendar[port].calendar.dropped_full;
     assign header_queue_overflow[port] = u_classifier.g_port[port].u_queue.push_overflow;
     assign jumbo_deferred[port] = u_booker.g_calendar[port].calendar.tail_hold &&
         u_booker.g_calendar[port].calendar.payload_q.length >= frame_len_t'(JUMBO_BYTES);
@@ -189,8 +187,6 @@ module hfg_top_cover
   cover property (mode_any.disabled_drop);
   drop_no_cell :
   cover property (buffer_any.no_cell_drop);
-  drop_overflow :
-  cover property (buffer_any.overflow_drop);
   drop_queue_full :
   cover property (booker_any.queue_full_drop);
   drop_no_gap :
@@ -233,8 +229,8 @@ module hfg_top_cover
   cover property (best_effort_queue_full != '0);
   full_departures :
   cover property (departure_queue_full != '0);
-  full_dropped :
-  cover property (dropped_queue_full != '0);
+  release_backlog :
+  cover property (u_mode_select.release_queue.queue_count >= 4);
   full_launcher :
   cover property ((booker_launch_valid & ~launch_booker_ready) != '0);
   full_header_queue :

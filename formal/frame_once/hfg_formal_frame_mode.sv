@@ -15,6 +15,7 @@ module hfg_formal_frame_mode
     input logic                           free_result_valid,
     input header_result_t                 free_result,
     input logic           [NUM_PORTS-1:0] free_tail_ready,
+    input logic           [NUM_PORTS-1:0] free_tail_drop,
     input logic                           free_release_ready
 );
 
@@ -28,6 +29,7 @@ module hfg_formal_frame_mode
   logic             [NUM_PORTS-1:0]               tail_held_q;
   tail_record_t     [NUM_PORTS-1:0]               tail_q;
   logic             [NUM_PORTS-1:0][FLIGHT_W-1:0] flight_q;
+  logic             [NUM_PORTS-1:0]               request_taken_q;
 
   // Mode selector wires
   logic             [NUM_PORTS-1:0]               mode_buffer_tail_ready;
@@ -81,6 +83,7 @@ module hfg_formal_frame_mode
       end
       tail_held_q <= free_tail_valid & ~mode_buffer_tail_ready;
     end
+    request_taken_q <= rst_n ? mode_booker_tail_valid & free_tail_ready : '0;
     tail_q <= free_tail;
   end
 
@@ -134,6 +137,7 @@ module hfg_formal_frame_mode
       .mode_booker_tail_valid         (mode_booker_tail_valid),
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (free_tail_ready),
+      .booker_mode_tail_drop          (request_taken_q & free_tail_drop),
       .mode_buffer_release_valid      (mode_buffer_release_valid),
       .mode_buffer_release            (mode_buffer_release),
       .buffer_mode_release_ready      (free_release_ready),

@@ -68,6 +68,7 @@ module hfg_formal_frame_once
   logic             [NUM_PORTS-1:0]               mode_booker_tail_valid;
   book_req_t        [NUM_PORTS-1:0]               mode_booker_tail;
   logic             [NUM_PORTS-1:0]               booker_mode_tail_ready;
+  logic             [NUM_PORTS-1:0]               booker_mode_tail_drop;
   logic                                           mode_buffer_release_valid;
   release_req_t                                   mode_buffer_release;
   mode_event_t      [NUM_PORTS-1:0]               mode_stats_event;
@@ -220,6 +221,7 @@ module hfg_formal_frame_once
       .mode_booker_tail_valid         (mode_booker_tail_valid),
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
+      .booker_mode_tail_drop          (booker_mode_tail_drop),
       .mode_buffer_release_valid      (mode_buffer_release_valid),
       .mode_buffer_release            (mode_buffer_release),
       .buffer_mode_release_ready      (free_mode_release_ready),
@@ -236,6 +238,7 @@ module hfg_formal_frame_once
       .mode_booker_tail_valid         (mode_booker_tail_valid),
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
+      .booker_mode_tail_drop          (booker_mode_tail_drop),
       .time_booker_now                (time_bt_now),
       .time_booker_setup              (time_bt_setup),
       .time_booker_period             (time_bt_period),

@@ -14,6 +14,7 @@ module hfg_booker
     input  logic           [NUM_PORTS-1:0] mode_booker_tail_valid,
     input  book_req_t      [NUM_PORTS-1:0] mode_booker_tail,
     output logic           [NUM_PORTS-1:0] booker_mode_tail_ready,
+    output logic           [NUM_PORTS-1:0] booker_mode_tail_drop,
     input  bt_t                            time_booker_now,
     input  bt_t                            time_booker_setup,
     input  bt_t                            time_booker_period,
@@ -96,6 +97,7 @@ module hfg_booker
   logic           [NUM_PORTS-1:0]                grant_second;
   logic           [NUM_PORTS-1:0]                grant_third;
   logic           [NUM_PORTS-1:0][NUM_PORTS-1:0] tail_ready;
+  logic           [NUM_PORTS-1:0][NUM_PORTS-1:0] tail_drop;
   logic           [NUM_PORTS-1:0]                release_want;
   logic           [NUM_PORTS-1:0]                release_grant;
   logic           [NUM_PORTS-1:0]                release_valid;
@@ -348,6 +350,7 @@ module hfg_booker
         .mode_calendar_tail_valid     (mode_booker_tail_valid),
         .mode_calendar_tail           (mode_booker_tail),
         .calendar_mode_tail_ready     (tail_ready[port]),
+        .calendar_mode_tail_drop      (tail_drop[port]),
         .header_calendar_offer        (header_offer),
         .calendar_header_take         (take_first[port]),
         .header_calendar_request      (header_request),
@@ -386,11 +389,13 @@ module hfg_booker
     assign grant_third[port] = grant[1];
   end
 
-  // Combine tail ready over calendars
+  // Combine tail ready and intake drops over calendars
   always_comb begin
     booker_mode_tail_ready = '0;
+    booker_mode_tail_drop  = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       booker_mode_tail_ready = booker_mode_tail_ready | tail_ready[port];
+      booker_mode_tail_drop  = booker_mode_tail_drop | tail_drop[port];
     end
   end
 

@@ -7,7 +7,6 @@ package hfg_booker_pkg;
   localparam int unsigned PROTECTED_DEPTH = 32;
   localparam int unsigned BEST_EFFORT_DEPTH = 32;
   localparam int unsigned DEPARTURE_DEPTH = 128;
-  localparam int unsigned DROPPED_DEPTH = 4;
   localparam int unsigned PROTECTED_COUNT_W = $clog2(PROTECTED_DEPTH) + 1;
   localparam int unsigned BEST_EFFORT_COUNT_W = $clog2(BEST_EFFORT_DEPTH) + 1;
   localparam int unsigned DEPARTURE_COUNT_W = $clog2(DEPARTURE_DEPTH) + 1;

@@ -29,6 +29,7 @@ module hfg_calendar
     input  window_view_t                   tracker_calendar_view,
     input  logic                           tracker_calendar_commit,
     output bt_t                            calendar_tracker_next_free,
+    output logic           [NUM_PORTS-1:0] calendar_mode_tail_drop,
     output logic                           calendar_release_want,
     input  logic                           release_calendar_grant,
     output logic                           calendar_release_valid,
@@ -81,13 +82,12 @@ module hfg_calendar
 
   // Intake arbitration
   logic              [          NUM_PORTS-1:0] tail_request;
-  logic              [          NUM_PORTS-1:0] tail_eligible;
   logic              [          NUM_PORTS-1:0] tail_pick;
   port_t                                       intake_pointer_q;
   book_req_t                                   picked_request;
   logic                                        accept;
   logic                                        drop;
-  logic                                        drop_space;
+  logic              [          NUM_PORTS-1:0] dropped_q;
   logic                                        protected_space;
   logic                                        best_effort_space;
   logic              [                    1:0] protected_inflight;
@@ -204,13 +204,6 @@ module hfg_calendar
   release_req_t                                gap_release_q;
   logic                                        intake_drop;
 
-  // Frames dropped at the intake, waiting for the release register
-  logic                                        dropped_valid;
-  logic                                        dropped_pop;
-  release_req_t                                dropped_head;
-  release_req_t                                dropped_entry;
-  logic                                        dropped_full;
-
   // Departure queue
   logic              [  DEPARTURE_COUNT_W-1:0] departure_count;
   logic              [  DEPARTURE_COUNT_W-1:0] departure_count_q;
@@ -261,9 +254,7 @@ module hfg_calendar
   );
 
   // Take a request whatever its queue holds, so an ingress never waits on a full queue
-  assign drop_space = !dropped_full;
-  assign tail_eligible = tail_request & {NUM_PORTS{drop_space}};
-  assign tail_pick = round_robin(tail_eligible, intake_pointer_q);
+  assign tail_pick = round_robin(tail_request, intake_pointer_q);
   assign calendar_mode_tail_ready = tail_pick;
 
   always_comb begin
@@ -287,35 +278,21 @@ module hfg_calendar
     end
   end
 
-  // Queue the lists of dropped frames for the release register
-  assign dropped_entry.head_cell = picked_request.head_cell;
-  assign dropped_entry.length = picked_request.length;
+  // Tell the ingress of a dropped request, which releases the frame's list itself
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= drop ? tail_pick : '0;
+    end
+  end
 
-  // The queue's flags repeat its count, and the intake stops while it is full.
-  /* verilator lint_off PINCONNECTEMPTY */
-  hfg_fifo #(
-      .WIDTH($bits(release_req_t)),
-      .DEPTH(DROPPED_DEPTH)
-  ) dropped_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(intake_drop),
-      .push_ready(),
-      .push_data (dropped_entry),
-      .pop_valid (dropped_valid),
-      .pop_ready (dropped_pop),
-      .pop_data  (dropped_head),
-      .count     (),
-      .full      (dropped_full),
-      .empty     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign calendar_mode_tail_drop = dropped_q;
 
-  // Release a no-gap drop first, then the oldest intake drop
-  assign calendar_release_want = gap_release_valid_q || dropped_valid;
+  // Release a no-gap drop through the shared release register
+  assign calendar_release_want = gap_release_valid_q;
   assign calendar_release_valid = release_calendar_grant;
-  assign dropped_pop = release_calendar_grant && !gap_release_valid_q;
-  assign calendar_release = gap_release_valid_q ? gap_release_q : dropped_head;
+  assign calendar_release = gap_release_q;
 
   // Register the accepted request
   always_ff @(posedge clk or negedge rst_n) begin

@@ -46,8 +46,6 @@ module hfg_cell_buffer
   localparam int unsigned WALK_SLOTS = 4;
   localparam int unsigned WALK_TAG_W = $clog2(WALK_SLOTS);
 
-  typedef logic [CELLS_W-1:0] cells_t;
-
   // Rotation and banks
   logic rotation_phase;
   // The current owners go to the bound checker only
@@ -181,11 +179,6 @@ module hfg_cell_buffer
   );
 
   // Drop walker
-  logic   [NUM_PORTS-1:0] writer_walker_valid;
-  cell_t  [NUM_PORTS-1:0] writer_walker_head;
-  cells_t [NUM_PORTS-1:0] writer_walker_cells;
-  logic   [NUM_PORTS-1:0] walker_writer_ready;
-
   hfg_drop_walker #(
       .SLOTS  (WALK_SLOTS),
       .CELLS_W(CELLS_W)
@@ -198,10 +191,6 @@ module hfg_cell_buffer
       .booker_walker_valid  (booker_buffer_release_valid),
       .booker_walker_release(booker_buffer_release),
       .walker_booker_ready  (buffer_booker_release_ready),
-      .writer_walker_valid  (writer_walker_valid),
-      .writer_walker_head   (writer_walker_head),
-      .writer_walker_cells  (writer_walker_cells),
-      .walker_writer_ready  (walker_writer_ready),
       .walker_link_valid    (walker_link_valid),
       .walker_link_cell     (walker_link_cell),
       .walker_link_tag      (walker_link_tag),
@@ -345,10 +334,6 @@ module hfg_cell_buffer
         .writer_link_cell                (writer_link_cell[port]),
         .writer_link_next                (writer_link_next[port]),
         .link_writer_ready               (link_writer_ready[port]),
-        .writer_walker_valid             (writer_walker_valid[port]),
-        .writer_walker_head              (writer_walker_head[port]),
-        .writer_walker_cells             (writer_walker_cells[port]),
-        .walker_writer_ready             (walker_writer_ready[port]),
         .writer_bank_valid               (writer_bank_valid[port]),
         .writer_bank_bank                (writer_bank_bank[port]),
         .writer_bank_cell                (writer_bank_cell[port]),

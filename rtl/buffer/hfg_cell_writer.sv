@@ -7,60 +7,55 @@ module hfg_cell_writer
     parameter  int unsigned CELLS_W     = 7,
     localparam int unsigned SLOT_W      = $clog2(FRAME_SLOTS)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic           clk,
+    input  logic           rst_n,
     // rotation
-    input  logic                         rotation_writer_phase,
-    input  bank_t                        rotation_writer_next_bank,
-    input  logic                         rotation_writer_next_owned,
+    input  logic           rotation_writer_phase,
+    input  bank_t          rotation_writer_next_bank,
+    input  logic           rotation_writer_next_owned,
     // staging
-    output staging_index_t               writer_staging_chunk,
-    output logic                         writer_staging_chunk_done,
-    input  logic                         staging_writer_chunk_valid,
-    input  seq_t                         staging_writer_chunk_seq,
-    input  logic                         staging_writer_chunk_last,
-    input  logic                         staging_writer_chunk_ready,
-    input  chunk_data_t                  staging_writer_chunk_data,
-    output seq_t                         writer_staging_frame_seq,
-    input  logic                         staging_writer_frame_valid,
-    input  logic                         staging_writer_frame_cut_through,
-    input  logic                         staging_writer_frame_overflow,
-    input  logic                         staging_writer_frame_ended,
-    output seq_t                         writer_staging_emit_seq,
-    output logic                         writer_staging_emit,
-    input  logic                         staging_writer_emit_valid,
-    input  logic                         staging_writer_emit_cut_through,
-    input  logic                         staging_writer_emit_overflow,
-    input  logic                         staging_writer_emit_fcs_error,
-    input  frame_len_t                   staging_writer_emit_length,
-    input  bt_t                          staging_writer_emit_tail,
+    output staging_index_t writer_staging_chunk,
+    output logic           writer_staging_chunk_done,
+    input  logic           staging_writer_chunk_valid,
+    input  seq_t           staging_writer_chunk_seq,
+    input  logic           staging_writer_chunk_last,
+    input  logic           staging_writer_chunk_ready,
+    input  chunk_data_t    staging_writer_chunk_data,
+    output seq_t           writer_staging_frame_seq,
+    input  logic           staging_writer_frame_valid,
+    input  logic           staging_writer_frame_cut_through,
+    input  logic           staging_writer_frame_overflow,
+    input  logic           staging_writer_frame_ended,
+    output seq_t           writer_staging_emit_seq,
+    output logic           writer_staging_emit,
+    input  logic           staging_writer_emit_valid,
+    input  logic           staging_writer_emit_cut_through,
+    input  logic           staging_writer_emit_overflow,
+    input  logic           staging_writer_emit_fcs_error,
+    input  frame_len_t     staging_writer_emit_length,
+    input  bt_t            staging_writer_emit_tail,
     // free list
-    output logic                         writer_free_request,
-    output logic                         writer_spare_valid,
-    input  logic                         free_writer_grant,
-    input  cell_t                        free_writer_cell,
-    input  cell_count_t                  free_writer_count,
+    output logic           writer_free_request,
+    output logic           writer_spare_valid,
+    input  logic           free_writer_grant,
+    input  cell_t          free_writer_cell,
+    input  cell_count_t    free_writer_count,
     // link RAM
-    output logic                         writer_link_valid,
-    output cell_t                        writer_link_cell,
-    output cell_t                        writer_link_next,
-    input  logic                         link_writer_ready,
-    // drop walker
-    output logic                         writer_walker_valid,
-    output cell_t                        writer_walker_head,
-    output logic           [CELLS_W-1:0] writer_walker_cells,
-    input  logic                         walker_writer_ready,
+    output logic           writer_link_valid,
+    output cell_t          writer_link_cell,
+    output cell_t          writer_link_next,
+    input  logic           link_writer_ready,
     // banks
-    output logic                         writer_bank_valid,
-    output bank_t                        writer_bank_bank,
-    output cell_t                        writer_bank_cell,
-    output chunk_data_t                  writer_bank_data,
+    output logic           writer_bank_valid,
+    output bank_t          writer_bank_bank,
+    output cell_t          writer_bank_cell,
+    output chunk_data_t    writer_bank_data,
     // tail records
-    output logic                         writer_mode_tail_valid,
-    output tail_record_t                 writer_mode_tail,
-    input  logic                         mode_writer_tail_ready,
-    output logic                         writer_stats_no_cell,
-    output logic                         writer_stats_overflow
+    output logic           writer_mode_tail_valid,
+    output tail_record_t   writer_mode_tail,
+    input  logic           mode_writer_tail_ready,
+    output logic           writer_stats_no_cell,
+    output logic           writer_stats_overflow
 );
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -266,19 +261,13 @@ module hfg_cell_writer
 
   logic tail_valid_q;
   tail_record_t tail_q;
-  logic walker_valid_q;
-  cell_t walker_head_q;
-  cells_t walker_cells_q;
   logic stored;
-  logic needs_release;
   logic emit;
 
   assign stored = emit_result.complete && !staging_writer_emit_cut_through &&
       !staging_writer_emit_overflow;
-  assign needs_release = emit_result.cells != '0 && !stored;
   assign emit = staging_writer_emit_valid && emit_result.done && !link_valid_q &&
-      (!tail_valid_q || mode_writer_tail_ready) &&
-      (!needs_release || !walker_valid_q || walker_writer_ready);
+      (!tail_valid_q || mode_writer_tail_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,6 +318,7 @@ module hfg_cell_writer
       tail_q.overflow <= staging_writer_emit_overflow;
       tail_q.stored <= stored;
       tail_q.head_cell <= emit_result.head_cell;
+      tail_q.loose_cells <= stored ? '0 : frame_cells_t'(emit_result.cells);
       tail_q.start_bank <= emit_result.start_bank;
       tail_q.tail <= staging_writer_emit_tail;
     end
@@ -336,28 +326,6 @@ module hfg_cell_writer
 
   assign writer_mode_tail_valid = tail_valid_q;
   assign writer_mode_tail = tail_q;
-
-  // Return the cells of a frame that is not kept
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walker_valid_q <= 1'b0;
-    end else if (emit && needs_release) begin
-      walker_valid_q <= 1'b1;
-    end else if (walker_writer_ready) begin
-      walker_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit && needs_release) begin
-      walker_head_q  <= emit_result.head_cell;
-      walker_cells_q <= emit_result.cells;
-    end
-  end
-
-  assign writer_walker_valid = walker_valid_q;
-  assign writer_walker_head  = walker_head_q;
-  assign writer_walker_cells = walker_cells_q;
 
   // Count drops once, at the record
   logic no_cell_event_q;

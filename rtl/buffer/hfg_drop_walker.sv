@@ -6,32 +6,27 @@ module hfg_drop_walker
     parameter  int unsigned CELLS_W = 7,
     localparam int unsigned TAG_W   = $clog2(SLOTS)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      mode_walker_valid,
-    input  release_req_t                              mode_walker_release,
-    output logic                                      walker_mode_ready,
-    input  logic                                      booker_walker_valid,
-    input  release_req_t                              booker_walker_release,
-    output logic                                      walker_booker_ready,
-    input  logic         [NUM_PORTS-1:0]              writer_walker_valid,
-    input  cell_t        [NUM_PORTS-1:0]              writer_walker_head,
-    input  logic         [NUM_PORTS-1:0][CELLS_W-1:0] writer_walker_cells,
-    output logic         [NUM_PORTS-1:0]              walker_writer_ready,
-    output logic                                      walker_link_valid,
-    output cell_t                                     walker_link_cell,
-    output logic         [    TAG_W-1:0]              walker_link_tag,
-    input  logic                                      link_walker_ready,
-    input  logic                                      link_walker_valid,
-    input  cell_t                                     link_walker_next,
-    input  logic         [    TAG_W-1:0]              link_walker_tag,
-    output logic                                      walker_free_valid,
-    output cell_t                                     walker_free_cell,
-    input  logic                                      free_walker_ready
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     mode_walker_valid,
+    input  release_req_t             mode_walker_release,
+    output logic                     walker_mode_ready,
+    input  logic                     booker_walker_valid,
+    input  release_req_t             booker_walker_release,
+    output logic                     walker_booker_ready,
+    output logic                     walker_link_valid,
+    output cell_t                    walker_link_cell,
+    output logic         [TAG_W-1:0] walker_link_tag,
+    input  logic                     link_walker_ready,
+    input  logic                     link_walker_valid,
+    input  cell_t                    link_walker_next,
+    input  logic         [TAG_W-1:0] link_walker_tag,
+    output logic                     walker_free_valid,
+    output cell_t                    walker_free_cell,
+    input  logic                     free_walker_ready
 );
 
-  localparam int unsigned SOURCES = NUM_PORTS + 2;
-  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned SOURCES = 2;
   localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
 
   typedef logic [CELLS_W-1:0] cells_t;
@@ -58,11 +53,11 @@ module hfg_drop_walker
   cell_t [SLOTS-1:0] next_q;
   cells_t [SLOTS-1:0] remaining_q;
 
-  // Pick a request, writers first in index order
+  // Pick a request, round-robin between the mode selector and the booker
   logic [SOURCES-1:0] source_request;
   logic [SOURCES-1:0] source_grant;
   logic source_any;
-  logic [SOURCE_W-1:0] unused_source_index;
+  logic unused_source_index;
   logic [SLOTS-1:0] idle;
   logic slot_free;
   logic [TAG_W-1:0] free_slot;
@@ -70,7 +65,7 @@ module hfg_drop_walker
   cell_t accept_head;
   cells_t accept_cells;
 
-  assign source_request = {booker_walker_valid, mode_walker_valid, writer_walker_valid};
+  assign source_request = {booker_walker_valid, mode_walker_valid};
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -99,22 +94,15 @@ module hfg_drop_walker
   );
 
   assign accept = source_any && slot_free;
-  assign walker_writer_ready = slot_free ? source_grant[NUM_PORTS-1:0] : '0;
-  assign walker_mode_ready = slot_free && source_grant[NUM_PORTS];
-  assign walker_booker_ready = slot_free && source_grant[NUM_PORTS+1];
+  assign walker_mode_ready = slot_free && source_grant[0];
+  assign walker_booker_ready = slot_free && source_grant[1];
 
   always_comb begin
     accept_head  = booker_walker_release.head_cell;
     accept_cells = length_cells(booker_walker_release.length);
-    if (source_grant[NUM_PORTS]) begin
+    if (source_grant[0]) begin
       accept_head  = mode_walker_release.head_cell;
       accept_cells = length_cells(mode_walker_release.length);
-    end
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (source_grant[port]) begin
-        accept_head  = writer_walker_head[port];
-        accept_cells = writer_walker_cells[port];
-      end
     end
   end
 

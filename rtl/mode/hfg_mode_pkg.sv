@@ -8,6 +8,10 @@ package hfg_mode_pkg;
   localparam int unsigned CONTEXT_W = $clog2(CONTEXT_DEPTH);
   typedef logic [CONTEXT_W-1:0] slot_t;
 
+  // Dropped lists waiting per ingress port. Admission lets a port drop at most 17 frames faster
+  // than the release merge drains it in any build, so the list never fills.
+  localparam int unsigned RELEASE_PORT_DEPTH = 18;
+
   // Header decision pipeline, aligned with the header result
   localparam int unsigned DECISION_STAGES = 6;
   localparam int unsigned RESULT_STAGE = 5;

@@ -29,11 +29,14 @@ module hfg_mode_select
     output logic             [NUM_PORTS-1:0] mode_booker_tail_valid,
     output book_req_t        [NUM_PORTS-1:0] mode_booker_tail,
     input  logic             [NUM_PORTS-1:0] booker_mode_tail_ready,
+    input  logic             [NUM_PORTS-1:0] booker_mode_tail_drop,
     output logic                             mode_buffer_release_valid,
     output release_req_t                     mode_buffer_release,
     input  logic                             buffer_mode_release_ready,
     output mode_event_t      [NUM_PORTS-1:0] mode_stats_event
 );
+
+  localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
 
   // Descriptor stage
   port_t                                            desc_ingress;
@@ -84,13 +87,10 @@ module hfg_mode_select
   book_req_t     [    NUM_PORTS-1:0]                request_q;
   book_req_t     [    NUM_PORTS-1:0]                request_next;
 
-  // Release register
-  logic                                             release_free;
-  logic          [    NUM_PORTS-1:0]                release_grant;
-  port_t                                            release_pointer_q;
-  logic                                             release_valid_q;
-  release_req_t                                     release_q;
-  release_req_t                                     release_next;
+  // Dropped lists
+  logic          [    NUM_PORTS-1:0]                tail_push;
+  release_req_t  [    NUM_PORTS-1:0]                tail_list;
+  release_req_t  [    NUM_PORTS-1:0]                taken_list_q;
 
   // Look up per-port settings of the descriptor
   assign desc_ingress = class_mode_desc.ingress;
@@ -310,10 +310,10 @@ module hfg_mode_select
     assign tail_forward[port] = !stored_drop;
     assign tail_release[port] = stored_drop && tail.stored;
 
-    // Take the tail record once its request or release has room
+    // Take a dropped tail record at once, a forwarded one once its request has room
     assign request_free[port] = !request_valid_q[port] || booker_mode_tail_ready[port];
-    assign mode_buffer_tail_ready[port] = tail_resolved[port] && (tail_forward[port] ?
-        request_free[port] : (!tail_release[port] || release_grant[port]));
+    assign mode_buffer_tail_ready[port] = tail_resolved[port] &&
+        (!tail_forward[port] || request_free[port]);
     assign context_pop[port] = mode_buffer_tail_ready[port];
 
     // Return the admission credit of the frame in the cycle after its context is freed
@@ -360,6 +360,21 @@ module hfg_mode_select
     assign mode_booker_tail_valid[port] = request_valid_q[port];
     assign mode_booker_tail[port] = request_q[port];
 
+    // Keep the list of the request the calendar took, in case it drops the frame
+    always_ff @(posedge clk) begin
+      if (request_valid_q[port] && booker_mode_tail_ready[port]) begin
+        taken_list_q[port].head_cell <= request_q[port].head_cell;
+        taken_list_q[port].length <= request_q[port].length;
+      end
+    end
+
+    // List of a dropped stored frame, or the cells written for a frame that is not stored
+    assign tail_push[port] = tail_resolved[port] && !tail_forward[port] &&
+        (tail_release[port] || tail.loose_cells != '0);
+    assign tail_list[port].head_cell = tail.head_cell;
+    assign tail_list[port].length = tail.stored ? tail.length :
+        frame_len_t'(tail.loose_cells) << CELL_SHIFT;
+
     // Events of this ingress port
     always_comb begin
       mode_stats_event[port] = '0;
@@ -371,45 +386,17 @@ module hfg_mode_select
     end
   end
 
-  // Release dropped frames one at a time, round-robin over ingress ports
-  assign release_free = !release_valid_q || buffer_mode_release_ready;
-  assign release_grant = release_free ? round_robin(
-      tail_resolved & tail_release, release_pointer_q
-  ) : '0;
-
-  always_comb begin
-    release_next = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (release_grant[port]) begin
-        release_next.head_cell = buffer_mode_tail[port].head_cell;
-        release_next.length = buffer_mode_tail[port].length;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_pointer_q <= '0;
-    end else if (|release_grant) begin
-      release_pointer_q <= pointer_after(release_grant);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid_q <= 1'b0;
-    end else if (release_free) begin
-      release_valid_q <= |release_grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|release_grant) begin
-      release_q <= release_next;
-    end
-  end
-
-  assign mode_buffer_release_valid = release_valid_q;
-  assign mode_buffer_release = release_q;
+  // Release every dropped list without holding its source
+  hfg_mode_release release_queue (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .select_release_queue_valid(booker_mode_tail_drop),
+      .select_release_queue      (taken_list_q),
+      .select_release_tail_valid (tail_push),
+      .select_release_tail       (tail_list),
+      .release_buffer_valid      (mode_buffer_release_valid),
+      .release_buffer_list       (mode_buffer_release),
+      .buffer_release_ready      (buffer_mode_release_ready)
+  );
 
 endmodule

@@ -31,6 +31,9 @@ package hfg_pkg;
   localparam int unsigned CELL_COUNT_W = CELL_W + 1;
   localparam int unsigned MAX_FRAME_CHUNKS = (MAX_FRAME_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
   localparam int unsigned CHUNK_INDEX_W = $clog2(MAX_FRAME_CHUNKS + 1);
+  localparam int unsigned MAX_FRAME_CELLS = (MAX_FRAME_CHUNKS + CHUNKS_PER_CELL - 1) /
+      CHUNKS_PER_CELL;
+  localparam int unsigned FRAME_CELLS_W = $clog2(MAX_FRAME_CELLS + 1);
 
   // Bank rotation
   localparam int unsigned ROTATION_POSITIONS = (NUM_PORTS > NUM_BANKS) ? NUM_PORTS : NUM_BANKS;
@@ -102,6 +105,7 @@ package hfg_pkg;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [FRAME_LEN_W-1:0] frame_len_t;
   typedef logic [CHUNK_INDEX_W-1:0] chunk_index_t;
+  typedef logic [FRAME_CELLS_W-1:0] frame_cells_t;
   typedef logic [STAGING_W-1:0] staging_index_t;
   typedef logic [TAP_W-1:0] tap_t;
   typedef logic [CHUNK_W-1:0] chunk_data_t;
@@ -220,16 +224,17 @@ package hfg_pkg;
 
   // Tail record from the cell writer, one per frame
   typedef struct packed {
-    port_t      ingress;
-    seq_t       seq;
-    frame_len_t length;
-    logic       fcs_error;
-    logic       no_cell;
-    logic       overflow;
-    logic       stored;
-    cell_t      head_cell;
-    bank_t      start_bank;
-    bt_t        tail;
+    port_t        ingress;
+    seq_t         seq;
+    frame_len_t   length;
+    logic         fcs_error;
+    logic         no_cell;
+    logic         overflow;
+    logic         stored;
+    cell_t        head_cell;
+    frame_cells_t loose_cells;
+    bank_t        start_bank;
+    bt_t          tail;
   } tail_record_t;
 
   // Header decision sent to the cell buffer, one per frame

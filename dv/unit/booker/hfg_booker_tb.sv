@@ -171,6 +171,7 @@ module hfg_booker_tb;
   logic           [NUM_PORTS-1:0] mode_booker_tail_valid;
   book_req_t      [NUM_PORTS-1:0] mode_booker_tail;
   logic           [NUM_PORTS-1:0] booker_mode_tail_ready;
+  logic           [NUM_PORTS-1:0] booker_mode_tail_drop;
   bt_t                            time_booker_now;
   bt_t                            time_booker_setup;
   bt_t                            time_booker_period;
@@ -199,6 +200,7 @@ module hfg_booker_tb;
       .mode_booker_tail_valid         (mode_booker_tail_valid),
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
+      .booker_mode_tail_drop          (booker_mode_tail_drop),
       .time_booker_now                (time_booker_now),
       .time_booker_setup              (time_booker_setup),
       .time_booker_period             (time_booker_period),
@@ -277,6 +279,9 @@ module hfg_booker_tb;
   longint         departure_cycle       [int unsigned];
   longint         accept_cycle          [int unsigned];
   int unsigned    drops;
+  bit             taken_last            [NUM_PORTS];
+  cell_t          taken_head            [NUM_PORTS];
+  frame_len_t     taken_length          [NUM_PORTS];
   int unsigned    bookings;
   int unsigned    chained;
   int unsigned    grants;
@@ -1107,24 +1112,23 @@ module hfg_booker_tb;
     gap_drops++;
   endtask
 
-  // Release of a dropped best-effort frame
-  task automatic check_release();
+  // Drop of a request, told to its ingress or released by the booker
+  task automatic check_release(input cell_t head_cell, input frame_len_t length);
     int found_port;
     int found;
     found_port = -1;
     found = -1;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       for (int index = 0; index < pending[port].size(); index++) begin
-        if (found < 0 && cell_t'(pending[port][index].head_cell) ==
-            booker_buffer_release.head_cell &&
-            frame_len_t'(pending[port][index].length) == booker_buffer_release.length) begin
+        if (found < 0 && cell_t'(pending[port][index].head_cell) == head_cell &&
+            frame_len_t'(pending[port][index].length) == length) begin
           found_port = port;
           found = index;
         end
       end
     end
     if (found < 0) begin
-      fail($sformatf("release of cell %0d without a request", booker_buffer_release.head_cell));
+      fail($sformatf("drop of cell %0d without a request", head_cell));
       return;
     end
     if (pending[found_port][found].protect) begin
@@ -1175,10 +1179,20 @@ module hfg_booker_tb;
         end
       end
       if (booker_buffer_release_valid && buffer_booker_release_ready) begin
-        check_release();
+        check_release(booker_buffer_release.head_cell, booker_buffer_release.length);
       end
       for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
-        if (mode_booker_tail_valid[ingress] && booker_mode_tail_ready[ingress]) begin
+        if (booker_mode_tail_drop[ingress]) begin
+          if (!taken_last[ingress]) begin
+            fail($sformatf("ingress %0d told of a drop with no request taken", ingress));
+          end else begin
+            check_release(taken_head[ingress], taken_length[ingress]);
+          end
+        end
+        taken_last[ingress] = mode_booker_tail_valid[ingress] && booker_mode_tail_ready[ingress];
+        if (taken_last[ingress]) begin
+          taken_head[ingress]   = mode_booker_tail[ingress].head_cell;
+          taken_length[ingress] = mode_booker_tail[ingress].length;
           accept_tail(ingress);
         end
       end

@@ -187,6 +187,8 @@ module hfg_cell_buffer_tb;
   int read_chunk[NUM_PORTS];
   tb_frame mode_releases[$];
   tb_frame booker_releases[$];
+  release_req_t loose_releases[$];
+  bit mode_loose_q;
   tb_frame tap_queue[NUM_PORTS][$];
   tb_frame tap_frame[NUM_PORTS];
   int tap_beat[NUM_PORTS];
@@ -268,6 +270,7 @@ module hfg_cell_buffer_tb;
     end
     mode_releases.delete();
     booker_releases.delete();
+    loose_releases.delete();
     frames_total = 0;
     frames_done = 0;
     records = 0;
@@ -427,6 +430,21 @@ module hfg_cell_buffer_tb;
                  expect_stored
                  ));
           end
+          if (record.stored && record.loose_cells != '0) begin
+            fail($sformatf(
+                 "ingress %0d seq %0d: stored frame with %0d loose cells",
+                 port,
+                 frame.seq,
+                 record.loose_cells
+                 ));
+          end
+          // Release the cells written for a frame that is not stored, as the mode selector does
+          if (!record.stored && record.loose_cells != '0) begin
+            release_req_t loose;
+            loose.head_cell = record.head_cell;
+            loose.length = frame_len_t'(32'(record.loose_cells) * CELL_BYTES);
+            loose_releases.push_back(loose);
+          end
           frame.stored = record.stored;
           frame.head_cell = record.head_cell;
           frame.start_bank = record.start_bank;
@@ -529,11 +547,15 @@ module hfg_cell_buffer_tb;
   // Release dropped lists through the mode selector and booker ports
   task automatic drive_releases();
     if (mode_buffer_release_valid && buffer_mode_release_ready) begin
-      tb_frame frame;
-      frame = mode_releases.pop_front();
-      frame.done = 1;
-      frames_done++;
-      releases_done++;
+      if (mode_loose_q) begin
+        void'(loose_releases.pop_front());
+      end else begin
+        tb_frame frame;
+        frame = mode_releases.pop_front();
+        frame.done = 1;
+        frames_done++;
+        releases_done++;
+      end
     end
     if (booker_buffer_release_valid && buffer_booker_release_ready) begin
       tb_frame frame;
@@ -544,10 +566,15 @@ module hfg_cell_buffer_tb;
     end
     mode_buffer_release_valid   <= 1'b0;
     booker_buffer_release_valid <= 1'b0;
-    if (mode_releases.size() > 0 && chance(70)) begin
+    if (loose_releases.size() > 0 && chance(70)) begin
+      mode_buffer_release_valid <= 1'b1;
+      mode_buffer_release <= loose_releases[0];
+      mode_loose_q <= 1'b1;
+    end else if (mode_releases.size() > 0 && chance(70)) begin
       mode_buffer_release_valid <= 1'b1;
       mode_buffer_release.head_cell <= mode_releases[0].head_cell;
       mode_buffer_release.length <= frame_len_t'(mode_releases[0].length);
+      mode_loose_q <= 1'b0;
     end
     if (booker_releases.size() > 0 && chance(70)) begin
       booker_buffer_release_valid <= 1'b1;
@@ -734,7 +761,7 @@ module hfg_cell_buffer_tb;
   task automatic wait_drained(string label, longint limit);
     longint started;
     started = cycle;
-    while (frames_done < frames_total) begin
+    while (frames_done < frames_total || loose_releases.size() > 0) begin
       @(posedge clk);
       if (cycle - started > limit) begin
         fail($sformatf(
