@@ -334,9 +334,9 @@
     end
   endtask
 
-  // A stalled egress whose queues are full drops jumbo frames from every other port at once. Its
-  // calendar then waits for their cells and takes no tail request, so short frames of the senders
-  // pile up behind their held tails, and jumbo frames behind those are decided late.
+  // A stalled egress whose queues are full drops jumbo frames from every other port at once, with
+  // short frames and fragments right behind them. Dropped lists never hold a tail record, so every
+  // frame leaves flight on time and no frame may overflow staging.
   task staging_overflow();
     int stalled = 1;
     longint stall_length = longint'((tb_time_t'(80_000) * TB_NS + env.time_model.period() - 1) /
@@ -366,7 +366,7 @@
         flow_for(p, short_other, other, 0, FWD_STORE);
       end
 
-    // Stall the egress, allow its queues to fill, and let any frame overflow or find no cell
+    // Stall the egress, allow its queues to fill, and let any frame find no cell
     stall_from = env.sys.cycle + 100;
     traffic_end = stall_from + stall_length * 3 / 4;
     fill_end = stall_from + stall_length / 8;
@@ -376,8 +376,7 @@
     tb_log::info($sformatf("staging_overflow: port %0d stalls in cycles %0d to %0d", stalled,
                            stall_from, stall_from + stall_length));
     fork
-      open_by_egress(stalled, drop_bit(DROP_NO_CELL) | drop_bit(DROP_OVERFLOW),
-                     drop_bit(DROP_NO_CELL) | drop_bit(DROP_OVERFLOW));
+      open_by_egress(stalled, drop_bit(DROP_NO_CELL), drop_bit(DROP_NO_CELL));
       open_outcomes(drop_bit(DROP_ADMIT) | drop_bit(DROP_LOOKUP_MISS));
     join_none
 
@@ -420,7 +419,7 @@
     // Decide admission and the header records of the fragments by their replay
     admission.predict();
 
-    // Require a frame that overflowed staging
+    // Require that no frame overflowed staging
     for (int p = 0; p < NUM_PORTS; p++) begin
       longint no_cell;
       longint queue_full;
@@ -432,7 +431,9 @@
       overflows += counted;
     end
     tb_log::info($sformatf("staging_overflow: OVERFLOW_DROP %0d over the senders", overflows));
-    if (overflows == 0) tb_log::error("staging_overflow: no frame overflowed staging");
+    if (overflows != 0)
+      tb_log::error($sformatf("staging_overflow: %0d frames overflowed staging, expected none",
+                              overflows));
     check_sticky_errors(32'h0, 32'hD);
   endtask
 
@@ -662,6 +663,12 @@
                            stall_from, stall_from + stall_length));
     env.wait_cycle(stall_from);
     foreach (senders[i]) for (int n = 0; n < 200 / senders.size() + 8; n++)
+      env.send(senders[i], fill.copy());
+    foreach (senders[i]) while (env.rx[senders[i]].busy()) @(posedge env.sys.clk);
+    repeat (400) @(posedge env.sys.clk);
+
+    // Top up the best-effort queue, which drained into the departure queue while it filled
+    foreach (senders[i]) for (int n = 0; n < 32 / senders.size() + 2; n++)
       env.send(senders[i], fill.copy());
     foreach (senders[i]) while (env.rx[senders[i]].busy()) @(posedge env.sys.clk);
     repeat (400) @(posedge env.sys.clk);
