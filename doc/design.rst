@@ -42,7 +42,7 @@ Units
    * - mode selector
      - ``hfg_mode_select``
      - admission, cut-through requests, header decisions, tail outcomes, tail requests, releases
-     - eight frame contexts per ingress port
+     - eight frame contexts and 18 dropped lists per ingress port, release queue RAM
    * - egress slot booker
      - ``hfg_booker``
      - one calendar per port, window tables and trackers, release arbitration
@@ -103,6 +103,10 @@ What passes between units
      - booker
      - tail request
      - valid and ready per ingress
+   * - booker
+     - mode selector
+     - tail request dropped at the intake
+     - one pulse per ingress, the cycle after the request is taken
    * - mode selector, booker
      - cell buffer
      - frame list to release
@@ -242,12 +246,78 @@ the cycle after a tail record is taken, ``mode_admit_context_free`` returns the 
 admission. Tail records are taken at most one per port per cycle, so the credit is a single pulse.
 
 The tail stage chooses the outcome, first reason first, and either sends a tail request with the
-exact length and ``earliest = tail + sf_latency`` or releases the frame's list through one release
-register, round-robin over ingress ports. Each port has one tail request register. The booker takes
-every request within one round of the ingress ports and drops a frame itself when its queue is
-full, so a frame held for a full or stalled egress never holds the frames behind it. The context
-queue also records, per egress, whether an earlier frame still heads for a store-and-forward
-booking, which blocks a cut-through request that could overtake it.
+exact length and ``earliest = tail + sf_latency`` or drops the frame. Each port has one tail
+request register. The booker takes every request within one round of the ingress ports and drops a
+frame itself when its queue is full, so a frame held for a full or stalled egress never holds the
+frames behind it. The context queue also records, per egress, whether an earlier frame still heads
+for a store-and-forward booking, which blocks a cut-through request that could overtake it.
+
+Release of dropped frames
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dropped tail record is taken in the cycle it is resolved, and a forwarded one as soon as its
+request register is free, so nothing on the release path can hold a tail record. Every list that
+must go back to the free list passes through ``hfg_mode_release``:
+
+* the list of a stored frame that the tail stage drops,
+* the cells that the writer stored for a frame it did not keep (cut-through, overflow, no cell or
+  301st chunk), which the tail record carries as a cell count and which go out as a length of
+  256 bytes per cell,
+* the list of a frame that a calendar drops at its intake. The calendar tells the ingress port in
+  the cycle after it took the request, and the mode selector releases the list that it kept from
+  that request.
+
+Each ingress port has its own list of 18 entries in flops, which takes up to two lists per cycle
+(an intake drop ahead of a tail drop). A merge moves one list per cycle, round-robin over the
+ports, into one release queue, and a release register hands the oldest list to the drop walker.
+The calendars keep no dropped frames, and their intake never stops. Only a no-gap drop goes
+through the booker's release register, and while it waits there it holds nothing but the
+best-effort queue of its own calendar.
+
+The release queue is an ``hfg_ram_queue`` of ``NUM_CELLS`` entries (1,024 words of two 25-bit
+lists in the large build). Every list in it belongs to a distinct frame that holds at least its
+head cell, so the queue can never hold more lists than there are cells, and the merge needs no
+ready. The checker asserts that the merge never finds the queue full.
+
+The per-port lists are sized by admission. A frame of a port pushes at most one list, at its tail
+record, while it is in flight, or at most ``N + 1`` cycles later at the calendar intake. A frame
+that pushes in a window of ``W`` cycles is therefore in flight somewhere in the ``W + N + 1``
+cycles that end with the window. At most eight frames are in flight at the start of those cycles,
+and admission lets at most eight frames start in any ``H = 8 x N + 8`` cycles, so the port pushes
+at most ``8 + 8 x ceil((W + N + 1) / H)`` lists in the window. The merge takes a list of a waiting
+port at least every ``N`` cycles, faster than admission lets lists arrive, and the largest backlog
+over all ``W`` is 17 lists in the large build, 16 in the small one and 13 in the formal one. The
+checker follows each port's lists in a model and asserts the bound of 17.
+
+The walker takes lists from this register and from the booker's, round-robin. The free list takes
+one release per cycle, round-robin over the cell readers and the walker, so a walker that has a
+cell to free is served at least once every ``N + 1`` cycles. Its link reads take cycles that
+writers and readers leave idle. A writer asks for a link once per cell after the first of a frame,
+which is at most once in 32 cycles, and a reader once per cell it reads after the first, at most
+once in 16 cycles. So in any 32 cycles at least ``32 - 3 x N`` link cycles are idle (5 in the large
+build, 17 in the small one), and each gives the walker the link of one cell. The walker follows
+four lists at once and needs three cycles from a link read to the release, so neither limit holds
+it below one cell every ``N + 1`` cycles over a run of lists, which gives the release bound of the
+specification. The bound adds 64 cycles for the merge, the queue, the registers and the first link
+read. It is argued and not checked by a tool or a test.
+
+The free list can run dry while releases wait. Cells that wait for release are not free, so when
+the cells held by stored frames and the cells waiting for release together reach ``NUM_CELLS``, a
+writer that needs a cell finds none and the frame is dropped and counted in ``NO_CELL_DROP``, as at
+any other time. Best-effort frames meet ``PROTECTED_RESERVE`` first, because waiting cells lower
+the free level that it is compared with. The release wait never lets a writer stall, so staging
+does not fill because of it.
+
+Staging cannot overflow in the block. A chunk waits in staging only for its header decision, for
+the writer and, in a cut-through frame, for the tap. The descriptor of a frame comes at most
+``8 x N + 8`` cycles after its first beat, behind at most seven earlier frames of its port in their
+lookup slots, and its decision five cycles later, which is before its 120th beat in every build.
+The writer waits only for its bank in the rotation, one link grant per cell and one cell grant per
+cell, each bounded by ``2P`` cycles, and it never waits for a tail record, whose stage takes it
+within ``N - 1`` cycles. A tap that trails by 30 chunks faults and discards. This is argued and not
+checked by a tool. ``top_staging_overflow`` drops jumbo frames from every port together at a
+stalled egress, with short frames and fragments behind them, and checks that no port counts an
+``OVERFLOW_DROP``.
 
 Cell buffer
 -----------
@@ -311,8 +381,9 @@ then writes one chunk per step. It writes speculatively, before the header decis
 spare cell allocated ahead of need, which becomes the head of the next frame or the next cell of
 the current one, and writes the link from the previous cell when it takes it. A frame table of 8
 entries per port holds each frame's result until its decision and tail are known, and the tail
-record leaves once the writer's link writes are done. The writer stops storing a frame and has its
-cells released on a cut-through decision, a staging overflow, an empty free list or a 301st chunk.
+record leaves once the writer's link writes are done. The writer stops storing a frame on a
+cut-through decision, a staging overflow, an empty free list or a 301st chunk, and its tail record
+then carries the head cell and the number of cells written, which the mode selector releases.
 
 A runt has at most three beats, so it lies inside its first chunk, which is the newest in staging.
 When ``class_buffer_runt`` arrives with its last beat, staging drops that beat, invalidates the
@@ -349,8 +420,8 @@ Frames are linked through a one-port link RAM with one entry per cell. Writers a
 its port round-robin, and the drop walker takes every cycle they leave idle. A link request is
 granted in the cycle it is presented, the RAM is accessed in the next cycle and the data returns in
 the cycle after, in request order. The walker releases a list given as a head cell and a length
-(``ceil(length / 256)`` cells). It follows up to four lists at once, reads each link before it frees
-the cell, and takes no link read for a single-cell list.
+(``ceil(length / 256)`` cells), from the mode selector or the booker. It follows up to four lists
+at once, reads each link before it frees the cell, and takes no link read for a single-cell list.
 
 Cell readers
 ~~~~~~~~~~~~
@@ -463,9 +534,9 @@ stops taking departures or a window holds the best-effort head.
 
 The intake takes a request whatever the queues hold, so no ingress ever waits for a full queue. It
 counts the requests already in the two intake stages with the queued ones, and drops the arriving
-request when its class has no room. The dropped frame's list goes into a queue of four per calendar,
-which empties through the one release register that all calendars share round-robin, a no-gap drop
-first. Only while this queue is full does the intake stop.
+request when its class has no room. It tells the ingress port of the drop in the next cycle, and
+the mode selector releases the frame's list. The intake never stops. A no-gap drop is released
+through the one release register that all calendars share round-robin.
 
 Late requests
 ~~~~~~~~~~~~~
@@ -505,7 +576,8 @@ Flops and RAMs
 
 Every array of the booker and the mode selector that is larger than 4,096 bits and needs one read
 and one write per cycle is a RAM behind ``hfg_ram_sp``: the two request queues of each calendar
-(16 words of 640 bits each), its departure queue (64 words of 534 bits) and the window table.
+(16 words of 640 bits each), its departure queue (64 words of 534 bits), the window table and the
+mode selector's release queue (1,024 words of 50 bits).
 These arrays stay in flops (widths of the large build):
 
 .. list-table::
@@ -523,9 +595,9 @@ These arrays stay in flops (widths of the large build):
      - 3 x 320, or 5 x 267
      - the head is read in every cycle without a RAM access, and an entry waits for its partner
        before a pair is written
-   * - dropped lists, per calendar
-     - 4 x 25
-     - below 4,096 bits
+   * - dropped lists, per ingress port
+     - 18 x 25
+     - below 4,096 bits, and two lists can be written in one cycle
    * - age marks, per request queue
      - 32 x 2
      - every entry advances in the same cycle
@@ -853,8 +925,8 @@ Both harnesses drive the mode selector with free descriptors and tail records. T
 order per ingress port, and a descriptor comes only while the classifier holds an admission credit
 for the frame, so at most eight frames per ingress port lie between descriptor and freed context.
 
-``frame_once/mode`` drives ``hfg_mode_select`` alone, with free header results and free ready
-from the booker. It picks one frame at its descriptor and watches it until its tail record is
+``frame_once/mode`` drives ``hfg_mode_select`` alone, with free header results, free ready from
+the booker and free intake drops, each only in the cycle after a request was taken. It picks one frame at its descriptor and watches it until its tail record is
 taken. The frame must be granted cut-through at most once, and its tail must end it in exactly one
 outcome: the tail of a granted frame is neither requested nor dropped, and every other tail is
 requested or dropped. The lemmas keep the contexts of each port in frame order between the read and

@@ -293,10 +293,14 @@ reason for none) and the test or run that covers it. Test names are those of ``d
        the frames dropped before it. Admission credits came back up to 433 cycles after the
        ``8 x N + 8`` cycles that the specification states.
      - moderate
-     - None yet. Either the specification states the later credit, or the mode selector takes the
-       tail record at once and queues each port's releases, which needs its own bound. Frames are
-       refused late, and none is lost or corrupted.
-     - ``top_staging_overflow`` and ``top_dropped_burst``, both listed as known failing
+     - The tail stage takes a dropped tail record at once. Every dropped list (tail drops, cells
+       written for frames that are not stored, and calendar intake drops, which the calendar now
+       hands back to the ingress port) goes into a per-port list of 18 and then into one release
+       queue of ``NUM_CELLS`` entries, both with a stated bound. The calendar intake and the
+       writer no longer wait on releases, and staging can no longer overflow.
+     - ``top_staging_overflow`` (no overflow, every credit on time) and ``top_dropped_burst``; the
+       bound assertions of ``hfg_mode_release_checker`` and ``drop_taken_at_once`` in every
+       top-level test
    * - 32
      - In the whole small build at 425 MHz and the slow corner, the path from a calendar's departure
        aging mark through the hand-over into the head register of an empty launcher queue missed

@@ -708,10 +708,10 @@ follow as fast as the MAC takes them, one per cycle while chunks are available.
 
 The tail records of an ingress port are decided in frame order, and the tail request of a frame
 goes to its egress calendar. The calendar takes the request at most ``N - 1`` cycles after it is
-presented, whatever its queues hold, while fewer than four of its dropped frames wait for release
-(see Queues). So a frame waits at most ``N - 1`` cycles for the tail request of the frame ahead of
-it on the same ingress port, whatever the egress ports of the two frames. A TX MAC that holds
-``tx_tready`` low therefore costs frames to its own port only.
+presented, whatever its queues hold. So a frame waits at most ``N - 1`` cycles for the tail request
+of the frame ahead of it on the same ingress port, whatever the egress ports of the two frames. A
+dropped frame waits for nothing. A TX MAC that holds ``tx_tready`` low therefore costs frames to
+its own port only.
 
 Count the cycles from the one in which the mode selector takes the tail record. Its request reaches
 the calendar in cycle 1 and is taken by cycle ``N``. When the calendar has nothing else to serve,
@@ -721,6 +721,35 @@ protected request or header that the calendar takes first adds two cycles. The t
 the frame's last beat and its header decision, so set ``SF_LATENCY`` to at least ``MIN_LATENCY``
 plus the time from the last beat to the booking decision. With the reset values (192 ns and
 96 ns) the decision may come up to 96 ns after the last beat.
+
+Release of dropped frames
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every cell of a dropped frame goes back to the free list, and ``FREE_CELLS`` counts it again once
+it is back. This holds for every drop in the outcome table, and for the cells that a
+cut-through frame had stored before its grant. Releasing never holds a tail record or a tail
+request, so every admitted frame leaves flight as stated under Admission, however many frames are
+dropped at once, and staging never overflows. ``OVERFLOW_DROP`` therefore stays at zero in the
+block.
+
+The cells of dropped frames return one at a time, and they share the free list with the cells
+that egress ports release after reading. The figures below hold when no ingress port receives more
+than 25 Gb/s and every TX MAC takes its frames at line rate or stalls. While cells of dropped frames
+wait, they return at a rate of at least one cell per ``N + 1`` cycles (10 in the large build and 6
+in the small one).
+
+Count the cells ``C`` of a dropped frame together with those of every dropped frame whose cells are
+not all back when it leaves flight, and of at most ``N - 1`` frames that other ports drop later. A
+frame of ``n`` bytes holds ``ceil(n / 256)`` cells, and a cut-through frame holds the cells it
+stored before its grant. The last cell of the frame is back at most ``(N + 1) x C + 64`` cycles
+after the frame leaves flight. When every port of the large build drops a 9,600-byte frame at once
+(``C`` = 9 x 38 = 342), every cell is back at most 3,484 cycles after the last of them left flight,
+and in the small build (``C`` = 5 x 38 = 190) at most 1,204 cycles after.
+
+Cells that wait for release are not free. When the cells of stored frames and the cells waiting
+for release together reach the build's cell count, a frame that needs a cell is dropped and counted
+in ``NO_CELL_DROP``, and best-effort frames meet ``PROTECTED_RESERVE`` earlier than they would
+without the wait.
 
 Booking
 -------
@@ -829,9 +858,6 @@ Queues
    * - departures booked ahead of the launcher
      - 128
      - the calendar starts no request, and tail requests wait in their queues
-   * - dropped frames waiting for their cells to be released
-     - 4
-     - the calendar takes no tail request
 
 A calendar takes at most one tail request per cycle. When several ingress ports present a tail
 request for its port, it takes them in round-robin order, starting at the ingress port after the
@@ -2197,7 +2223,3 @@ Limits
      - overflow frames, dropped as lookup misses
    * - eight frames of one ingress port in flight
      - the next frame of the port is ignored and counted (see Admission)
-   * - four dropped frames of one calendar waiting for the cell buffer to release them
-     - the calendar takes no tail request until one is released
-   * - a frame whose decision comes after its 120th beat
-     - staging can overflow

@@ -141,10 +141,9 @@ Corner cases
      - ``top_drop_late``
      - ``drop_late``, ``outcome_late_start``
    * - Jumbo and short best-effort frames from every port dropped at the full queue of a stopped TX
-       MAC, faster than the cell buffer takes their cell lists (the admission checker fires during the
-       rounds, and the test is listed as failing)
+       MAC, faster than the cell buffer frees their cells, with every admission credit on time
      - ``top_dropped_burst``
-     - ``full_dropped``, ``drop_queue_full``
+     - ``release_backlog``, ``drop_queue_full``
    * - Protected jumbo frames to a stopped TX MAC until the buffer has no free cell
      - ``top_no_cell``
      - ``drop_no_cell``, ``error_no_cell``
@@ -152,11 +151,10 @@ Corner cases
        header records and are counted as lookup misses
      - ``top_header_queue``
      - ``full_header_queue``, ``drop_lookup_miss``
-   * - Jumbo frames from every port dropped together at a stopped TX MAC, so that the tails behind
-       them wait and a later frame is decided late (this does not reach a staging overflow yet, and
-       the test is listed as failing)
+   * - Jumbo frames from every port dropped together at a stopped TX MAC, with short frames and
+       fragments behind them, and no frame overflowing staging
      - ``top_staging_overflow``
-     - ``drop_overflow``, ``full_dropped``
+     - ``release_backlog``, ``drop_queue_full``
    * - A booking that spans a seconds rollover of the ToD
      - ``top_window_rollover``, ``top_tod_rollover``
      - ``booked_over_rollover``
@@ -196,6 +194,12 @@ The cover points are ``cover property`` statements in ``hfg_top_cover``, which i
 share is one point, hit when any port meets it. The hit counts of the last full run are in the
 output of ``make coverage``.
 
+There is no point for a staging overflow in the block or for a full queue of dropped frames at a
+calendar. Calendars keep no dropped frames, and staging cannot overflow because no tail record
+waits for a release (see the design description, Release of dropped frames). The cell buffer testbench still
+overflows staging on purpose, with a header decision held back for 400 cycles, in
+``cell_buffer_errors``.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -206,8 +210,8 @@ output of ``make coverage``.
      - the classifier reports that drop on any ingress port
    * - ``drop_runt_tail``, ``drop_fcs``, ``drop_oversize``, ``drop_reserve``, ``drop_disabled``
      - the mode selector reports that drop
-   * - ``drop_no_cell``, ``drop_overflow``
-     - the cell buffer runs out of cells for a frame, or staging overflows
+   * - ``drop_no_cell``
+     - the cell buffer runs out of cells for a frame
    * - ``drop_queue_full``, ``drop_no_gap``
      - a calendar drops a frame on a full request queue, or for want of a gap
    * - ``drop_late``, ``drop_ct_bad_tail``
@@ -222,8 +226,8 @@ output of ``make coverage``.
      - a calendar's request queue of that class, with its intake, holds 32 requests
    * - ``full_departures``
      - a calendar's departure queue has no room for the step in flight
-   * - ``full_dropped``
-     - a calendar holds four dropped frames waiting for release
+   * - ``release_backlog``
+     - the mode selector's release queue holds four or more dropped lists
    * - ``full_launcher``
      - a calendar offers a departure that the full launcher queue cannot take
    * - ``full_header_queue``
