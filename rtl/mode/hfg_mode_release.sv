@@ -151,18 +151,18 @@ module hfg_mode_release
   );
 
   // Hand the oldest list to the drop walker
-  logic         release_free;
+  // The register loads only when empty, so the walker's ready stays off the queue's pop. A list
+  // per two cycles is still far more than the walker frees.
   logic         release_valid_q;
   release_req_t release_q;
 
-  assign release_free = !release_valid_q || buffer_release_ready;
-  assign queue_pop = release_free && queue_valid;
+  assign queue_pop = !release_valid_q && queue_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= 1'b0;
-    end else if (release_free) begin
-      release_valid_q <= queue_valid;
+    end else if (queue_pop || buffer_release_ready) begin
+      release_valid_q <= queue_pop;
     end
   end
 
