@@ -44,3 +44,4 @@ dv/checkers/hfg_formal_props_windows.sv
 dv/checkers/hfg_formal_props_windows_bind.sv
 dv/checkers/hfg_top_cover.sv
 dv/checkers/hfg_top_cover_bind.sv
+dv/checkers/hfg_top_release_checker.sv
