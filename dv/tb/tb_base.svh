@@ -23,6 +23,7 @@ typedef enum int {
   DROP_ADMIT,
   DROP_LATE,
   DROP_RESET,
+  DROP_TAP_FAULT,
   DROP_REASONS
 } tb_drop_e;
 

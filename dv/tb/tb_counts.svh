@@ -93,6 +93,7 @@ class tb_counts;
           way.add(COUNT_CUT_THROUGH, frame.ingress);
           way.add(COUNT_CT_BAD_TAIL_DROP, frame.ingress);
         end
+        DROP_TAP_FAULT: way.add(COUNT_CUT_THROUGH, frame.ingress);
         default: ;
       endcase
       list.push_back(way);

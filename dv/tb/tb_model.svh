@@ -203,6 +203,9 @@ class tb_model;
     if (frame.fcs_error) frame.may |= (tb_outcomes_t'(1) << MAY_CT_STOMP) | drop_bit(DROP_CT_BAD_TAIL);
     else if (length > frame.max_len) frame.may |= tb_outcomes_t'(1) << MAY_CT_STOMP;
     else frame.may |= tb_outcomes_t'(1) << MAY_CT;
+
+    // A test that lets taps fault also lets a cut-through frame drop before its launch
+    if (scoreboard != null && scoreboard.allow_tap_faults) frame.may |= drop_bit(DROP_TAP_FAULT);
   endfunction
 
   // Frames of an ingress that can still hold an admission slot when a frame starts
