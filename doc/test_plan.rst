@@ -133,9 +133,14 @@ Corner cases
      - ``full_*``, ``outcome_tap_fault``, ``error_tap_fault``
    * - A cut-through jumbo frame whose TX MAC stops in mid-frame while its ingress keeps receiving,
        so the tap faults and the frame leaves cut short and stomped, then a cut-through frame from
-       an ingress MAC that idles in most cycles, so the tap runs dry
+       an ingress MAC that idles in most cycles, so the tap runs dry. Then twelve rounds in which
+       the TX MAC holds a cut-through frame that is cut at its ``MAX_LEN``, so a long cut-through
+       frame behind it attaches late and launches with its first beat while its tap faults. The
+       stall grows by one cycle in each round, so the long frame is dropped, stomped after its
+       first or second beat, or sent whole.
      - ``top_tap_fault``
-     - ``outcome_tap_fault``, ``error_tap_fault``, ``outcome_stomp``, ``ct_stomp_tap_dry``
+     - ``outcome_tap_fault``, ``error_tap_fault``, ``outcome_stomp``, ``ct_stomp_tap_dry``,
+       ``ct_stomp_tap_empty``
    * - A best-effort frame booked behind a launch that the TX MAC holds, until its guard limit before
        a window has passed
      - ``top_drop_late``

@@ -538,7 +538,129 @@
                               watched.size(), stalled));
     else check_cut_short(watched[1], dry, "after the tap ran dry");
     check_sticky_errors(32'h0);
+
+    // Frames whose taps fault close to their late launch
+    fault_at_launch(ingress, other, stalled);
   endtask
+
+  // A cut-through frame longer than its flow's MAX_LEN keeps the launcher's tap until it has sent
+  // MAX_LEN bytes, then lets go of it at once. The MAC holds it, so a long frame from another
+  // ingress attaches late, is already due and launches with its first beat. Its ingress keeps
+  // receiving, so its tap faults once it trails by 30 chunks. The stall grows by a cycle in each
+  // round, which moves the attach across the fault: before it the long frame is dropped, after it
+  // the frame leaves stomped with the beats taken, or whole when the tap no longer trails.
+  task fault_at_launch(int ingress, int ahead_ingress, int stalled);
+    int rounds = 12;
+    longint first_stall = 130;
+    int dropped = 0;
+    int stomped = 0;
+    int whole = 0;
+    int empty_ends = 0;
+    bit faulted = 0;
+    bit late = 0;
+    int ahead_max_len = 64;
+    tb_frame ahead = env.catalog.get(0, 0, 128, 1);
+    flow_for(ahead_ingress, ahead, stalled, 7, FWD_CUT_THROUGH, ahead_max_len);
+
+    for (int round = 0; round < rounds; round++) begin
+      tb_frame first = ahead.copy();
+      tb_frame behind = env.catalog.get(0, 0, 1518, 1);
+      int earlier = watched.size();
+      longint stall_from;
+      longint faults_before;
+      longint faults_after;
+      tb_time_t start;
+      env.regs.read_counter(ingress, COUNT_TAP_FAULT, faults_before);
+
+      // Hold the MAC a few beats into the first frame, and send the long one right behind it
+      env.send(ahead_ingress, first);
+      while (env.tx[stalled].current == null) @(posedge env.sys.clk);
+      stall_from = env.sys.cycle + 3;
+      env.tx[stalled].stall(stall_from, first_stall + round);
+      repeat (10) @(posedge env.sys.clk);
+      env.send(ingress, behind);
+      env.drain();
+      env.regs.read_counter(ingress, COUNT_TAP_FAULT, faults_after);
+
+      // The first frame always leaves cut at its MAX_LEN and stomped
+      if (watched.size() == earlier) begin
+        tb_log::error($sformatf("fault_at_launch: round %0d, %s never left", round,
+                                first.describe()));
+        continue;
+      end
+      if (watched[earlier].data.size() != ahead_max_len)
+        tb_log::error($sformatf("fault_at_launch: round %0d, %s left with %0d bytes, expected its MAX_LEN of %0d",
+                                round, first.describe(), watched[earlier].data.size(),
+                                ahead_max_len));
+      check_cut_short(watched[earlier], first, "at its MAX_LEN");
+
+      // The long frame is dropped on a fault, or leaves stomped after one, or whole without one
+      if (watched.size() > earlier + 2)
+        tb_log::error($sformatf("fault_at_launch: round %0d, %0d frames left port %0d, expected two at most",
+                                round, watched.size() - earlier, stalled));
+      if (watched.size() == earlier + 1) begin
+        dropped++;
+        if (faults_after != faults_before + 1)
+          tb_log::error($sformatf("fault_at_launch: round %0d, %s was dropped and TAP_FAULT of port %0d rose by %0d, expected 1",
+                                  round, behind.describe(), ingress, faults_after - faults_before));
+      end else begin
+        tb_capture capture = watched[earlier+1];
+        start = env.model.departure(behind);
+        if (capture.data.size() < behind.length()) begin
+          stomped++;
+          if (capture.data.size() % 8 == 4) empty_ends++;
+          check_cut_short(capture, behind, "at a tap fault near its launch");
+          if (faults_after != faults_before + 1)
+            tb_log::error($sformatf("fault_at_launch: round %0d, %s was stomped and TAP_FAULT of port %0d rose by %0d, expected 1",
+                                    round, behind.describe(), ingress, faults_after - faults_before));
+        end else begin
+          whole++;
+          check_whole(capture, behind, "fault_at_launch");
+          if (faults_after != faults_before)
+            tb_log::error($sformatf("fault_at_launch: round %0d, %s left whole and TAP_FAULT of port %0d rose by %0d, expected 0",
+                                    round, behind.describe(), ingress, faults_after - faults_before));
+        end
+        env.scoreboard.note_late(behind, capture, start, start);
+        late |= behind.late;
+      end
+      faulted |= faults_after != faults_before;
+      tb_log::info($sformatf("fault_at_launch: round %0d, stall of %0d cycles, %0d frames left, TAP_FAULT of port %0d rose by %0d",
+                             round, first_stall + round, watched.size() - earlier, ingress,
+                             faults_after - faults_before));
+    end
+
+    // Report the outcomes, and the late launches and faults in the sticky errors
+    tb_log::info($sformatf("fault_at_launch: %0d dropped, %0d stomped (%0d ending in a beat of four bytes), %0d whole",
+                           dropped, stomped, empty_ends, whole));
+    check_sticky_errors((late ? 32'h1 : 32'h0) | (faulted ? 32'h4 : 32'h0),
+                        (env.scoreboard.late_high[stalled] != env.scoreboard.late_low[stalled]) ?
+                            32'h1 : 32'h0);
+  endtask
+
+  // Check a frame that left unchanged on a port that the scoreboard does not watch, and count it
+  function void check_whole(tb_capture capture, tb_frame frame, string what);
+    int stalled = capture.egress;
+    if (capture.data.size() != frame.length()) begin
+      tb_log::error($sformatf("%s: %s left with %0d bytes, expected %0d", what, frame.describe(),
+                              capture.data.size(), frame.length()));
+      return;
+    end
+    foreach (frame.data[i])
+      if (capture.data[i] != frame.data[i]) begin
+        tb_log::error($sformatf("%s: byte %0d of %s is %02h, expected %02h", what, i,
+                                frame.describe(), capture.data[i], frame.data[i]));
+        return;
+      end
+
+    // Count it for the counter check as a cut-through frame
+    frame.captured = 1;
+    frame.was_ct = 1;
+    env.scoreboard.captured++;
+    env.scoreboard.tx_frames[stalled]++;
+    env.scoreboard.tx_frames_epoch[stalled]++;
+    env.scoreboard.tx_bytes[stalled] += capture.data.size();
+    env.scoreboard.tx_bytes_epoch[stalled] += capture.data.size();
+  endfunction
 
   // Check a cut-through frame that left cut short and stomped, and count it as such
   function void check_cut_short(tb_capture stomped, tb_frame frame, string reason);
