@@ -661,6 +661,12 @@ tests them against the next cycle's LT in the same way. The port buffers four st
 a window of four tap beats, of which it presents the two oldest, with the newest straight from the
 tap.
 
+A frame ends in a beat that holds the FCS alone only when the beat due after its first one is missing
+altogether. The tap reader holds the first two beats before the attach, so this takes a tap that
+faults in the cycle in which it presents the first beat, and a launch with that beat before the
+fault flag reaches the drop decision two cycles later. A frame that attaches after its start,
+because the frame ahead released the tap only when it retired, can launch inside that window.
+
 Each launch port keeps its four departure slots (1,112 bits in the large build), four stored chunks
 (1,028 bits) and four tap beats (296 bits) in flops. None of them reaches the 4,096 bits from which
 the RAM wrapper maps to a macro, and the departure slots are read in five places in every cycle
