@@ -3,10 +3,13 @@ module hfg_formal_booker_bench
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
 #(
-    parameter bit FIXED_BYTE_TIME = 1'b0,
-    parameter bit FIXED_SETTINGS  = 1'b0,
+    parameter bit FIXED_BYTE_TIME  = 1'b0,
+    parameter bit FIXED_SETTINGS   = 1'b0,
     // Check the invariants that an induction needs
-    parameter bit LEMMAS          = 1'b1
+    parameter bit LEMMAS           = 1'b1,
+    // Take queue RAM reads as free words on their PTP adjustment, which no_overlap/queue proves,
+    // and bound a header's end by the width of its duration words instead of by the multiply
+    parameter bit FREE_QUEUE_READS = 1'b0
 ) (
     input  logic                           clk,
     input  incr_t                          free_increment,
@@ -253,7 +256,7 @@ module hfg_formal_booker_bench
   function automatic logic finish_in_range(fine_t finish, bt_t earliest);
     fine_t duration;
     duration = finish - bt_to_fine(earliest);
-    return duration < (fine_t'(1) << DURATION_W);
+    return duration < (fine_t'(1) << (FREE_QUEUE_READS ? DURATION_W + 1 : DURATION_W));
   endfunction
 
   always_comb begin
@@ -394,6 +397,10 @@ module hfg_formal_booker_bench
       localparam int unsigned PROTECTED_SLOTS = PROTECTED_DEPTH + 7;
       localparam int unsigned BEST_EFFORT_SLOTS = BEST_EFFORT_DEPTH + 7;
 
+      // Slots of the queue lemmas that hold the RAM read, and the first after it
+      localparam int unsigned READ_SLOT = 3;
+      localparam int unsigned WRITE_SLOT = 5;
+
       logic    [  PROTECTED_SLOTS-1:0] protected_live;
       queued_t [  PROTECTED_SLOTS-1:0] protected_entry;
       logic    [BEST_EFFORT_SLOTS-1:0] best_effort_live;
@@ -408,16 +415,42 @@ module hfg_formal_booker_bench
       assign best_effort_entry =
           booker.g_calendar[port].calendar.best_effort_queue.queue_lemmas.slot_entry;
 
+      // Push and pop only as no_overlap/queue assumes
+      always_comb begin
+        if (rst_n && FREE_QUEUE_READS) begin
+          if (booker.g_calendar[port].calendar.protected_push) begin
+            assert (32'(booker.g_calendar[port].calendar.protected_count) < PROTECTED_DEPTH);
+          end
+          if (booker.g_calendar[port].calendar.best_effort_push) begin
+            assert (32'(booker.g_calendar[port].calendar.best_effort_count) < BEST_EFFORT_DEPTH);
+          end
+          if (booker.g_calendar[port].calendar.protected_take) begin
+            assert (booker.g_calendar[port].calendar.protected_valid);
+          end
+          if (booker.g_calendar[port].calendar.best_effort_pop) begin
+            assert (booker.g_calendar[port].calendar.best_effort_valid);
+          end
+        end
+      end
+
       always_comb begin
         if (rst_n) begin
           for (int unsigned slot = 0; slot < PROTECTED_SLOTS; slot++) begin
-            if (protected_live[slot]) begin
+            if (protected_live[slot] && (!FREE_QUEUE_READS || slot < READ_SLOT)) begin
               assert (consistent(protected_entry[slot], gap));
+            end
+            if (protected_live[slot] && FREE_QUEUE_READS && slot >= READ_SLOT &&
+                slot < WRITE_SLOT) begin
+              assume (consistent(protected_entry[slot], gap));
             end
           end
           for (int unsigned slot = 0; slot < BEST_EFFORT_SLOTS; slot++) begin
-            if (best_effort_live[slot]) begin
+            if (best_effort_live[slot] && (!FREE_QUEUE_READS || slot < READ_SLOT)) begin
               assert (consistent(best_effort_entry[slot], gap));
+            end
+            if (best_effort_live[slot] && FREE_QUEUE_READS && slot >= READ_SLOT &&
+                slot < WRITE_SLOT) begin
+              assume (consistent(best_effort_entry[slot], gap));
             end
           end
         end

@@ -3,9 +3,10 @@ module hfg_formal_no_overlap
   import hfg_pkg::*;
   import hfg_booker_pkg::*;
 #(
-    parameter bit FIXED_BYTE_TIME = 1'b0,
-    parameter bit FIXED_SETTINGS  = 1'b0,
-    parameter bit LEMMAS          = 1'b1
+    parameter bit FIXED_BYTE_TIME  = 1'b0,
+    parameter bit FIXED_SETTINGS   = 1'b0,
+    parameter bit LEMMAS           = 1'b1,
+    parameter bit FREE_QUEUE_READS = 1'b0
 ) (
     input logic                           clk,
     input incr_t                          free_increment,
@@ -44,9 +45,10 @@ module hfg_formal_no_overlap
   logic                           buffer_booker_release_ready;
 
   hfg_formal_booker_bench #(
-      .FIXED_BYTE_TIME(FIXED_BYTE_TIME),
-      .FIXED_SETTINGS (FIXED_SETTINGS),
-      .LEMMAS         (LEMMAS)
+      .FIXED_BYTE_TIME (FIXED_BYTE_TIME),
+      .FIXED_SETTINGS  (FIXED_SETTINGS),
+      .LEMMAS          (LEMMAS),
+      .FREE_QUEUE_READS(FREE_QUEUE_READS)
   ) bench (
       .clk                            (clk),
       .free_increment                 (free_increment),
