@@ -804,7 +804,8 @@ ends undecided or with an error, or when a property has no proof. A proof listed
 ``formal/known_failing.list`` still runs and is reported as ``KNOWN FAIL``, but does not fail the
 target. ``make formal-faults`` applies the test bug of each row of ``formal/faults.tsv`` to a copy
 of the sources, runs that proof as a bounded check to the depth in the row, and fails unless every
-proof fails on its bug.
+proof fails on its bug. The rows of the induction proofs that run only with ``--long`` are checked
+only by ``formal/run.py --faults --long``.
 
 Every property is also written as concurrent SVA in ``dv/checkers/hfg_formal_props_*.sv``. Each
 of these checkers is bound to its unit by its own bind file, and ``dv/checkers.f`` lists both, so
@@ -828,6 +829,11 @@ every top-level test checks the properties at the large and small sizes.
      - Bounded, 12 cycles from reset
      - smtbmc yices
      - 142
+   * - ``no_overlap/queue``
+     - A calendar queue keeps every request on its PTP adjustment
+     - Unbounded, 1-induction
+     - smtbmc bitwuzla
+     - 268
    * - ``min_latency/booking``
      - Nothing is booked before its arrival plus the minimum latency
      - Bounded, 11 cycles from reset
@@ -883,7 +889,9 @@ The seconds are those of ``make formal`` with eight proofs at a time on the buil
 little other load. Under full load from other jobs the same proofs took two to five times as long.
 The three bounded guard-window rows were measured with ``formal/run.py --only`` on those proofs
 alone, three at a time, and ``guard_window/join`` on its own, while other jobs kept the load of the
-eight-core machine above 40. The tracker and adder proofs were not run again.
+eight-core machine above 40. The tracker and adder proofs were not run again. The
+``no_overlap/queue`` row was measured with ``formal/run.py --only`` on that proof alone, while other
+jobs kept the load average near 50, and took 135 s of processor time.
 
 Free list
 ~~~~~~~~~
@@ -969,6 +977,12 @@ queued request on its PTP adjustment. The counts and places of each ``hfg_ram_qu
 ``hfg_formal_ram_queue_lemmas``, which is bound into the queue and read only by the induction
 proofs, so the bounded proofs read no queue internals.
 
+With ``FREE_QUEUE_READS`` set, the bench keeps only the queue lemmas of the registers in front of
+the RAM and assumes that a word read from the RAM of a protected or best-effort queue carries the
+PTP adjustment of both its requests. It asserts in turn that a request is pushed only into space
+and popped only from a valid head. A header's end is then bounded by the width of its two duration
+words (less than 2^16 ns after its earliest time) instead of through the multiply.
+
 Booking overlap
 ~~~~~~~~~~~~~~~
 
@@ -977,9 +991,30 @@ starts no earlier. It is bounded at 12 cycles from reset with yices. The bound h
 three bookings on each port, cut-through and store-and-forward, at free request times, lengths,
 byte times and settings, so every order of a booking against a next-free time set by an earlier
 booking is reached. It does not reach a full queue, a late queue head (2^17 ns after its push) or a
-best-effort request held by a window, which the booker testbench covers. The 2-induction
-``no_overlap_induction`` proves the same property with the lemmas, but it did not decide within
-25 minutes, so it runs only with ``formal/run.py --long``.
+best-effort request held by a window, which the booker testbench covers.
+
+``no_overlap_induction`` states the same property as a 2-induction with the lemmas. It reads
+three abstractions, each of which only widens what the booker can do or is proved on its own:
+
+- The window tracker's view and commit and the outcomes of the window check are free, because the
+  start of a booking never depends on them. They decide only whether and when a best-effort
+  request is booked.
+- The RAM reads of the protected and best-effort queues are free words on their PTP adjustment
+  (``FREE_QUEUE_READS`` of the bench).
+- The booker package is read with the plain adders of ``guard_window/arith``.
+
+``no_overlap/queue`` proves the queue assumption by 1-induction. It drives one ``hfg_ram_queue``
+at the depth of both calendar queues with free pushes and pops, a push only into space, a pop only
+from a valid head and every pushed request on its PTP adjustment for a fixed gap. It asserts that
+every stored request, both requests of a RAM read and the head keep that adjustment.
+
+The induction did not decide. With bitwuzla the step ran for 18 minutes (25 minutes with the
+build) while other jobs kept the load average of the eight cores between 50 and 65, and yices ran
+10 minutes under the same load, and neither found a counterexample or a proof. Without the free
+queue reads, with every queue lemma, yices and bitwuzla ran undecided for 6 and 2 minutes. No
+counterexample to the step was seen, so no missing lemma is known. The solver did not finish the
+step over both calendars, their queue registers and the header pipeline, with its wrap-aware
+bounds at 52 bits, so ``no_overlap_induction`` runs only with ``formal/run.py --long``.
 
 Booking latency
 ~~~~~~~~~~~~~~~
@@ -988,8 +1023,10 @@ Booking latency
 the minimum latency and no earlier than the earliest time of its request, and that a cut-through
 booking starts exactly at the earliest time of its header request while the launcher still has its
 set-up time. It is bounded at 11 cycles from reset with bitwuzla, which holds the first two
-cut-through bookings and the first store-and-forward booking on each port. Its limits and its
-induction (``booking_induction``) are those of the overlap proof.
+cut-through bookings and the first store-and-forward booking on each port. Its limits are those
+of the overlap proof. ``booking_induction`` reads the same abstractions as
+``no_overlap_induction`` and ran undecided for 7 minutes with bitwuzla under the same load, so it
+also runs only with ``formal/run.py --long``.
 
 Guarded windows
 ~~~~~~~~~~~~~~~
