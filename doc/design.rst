@@ -829,6 +829,11 @@ every top-level test checks the properties at the large and small sizes.
      - Bounded, 12 cycles from reset
      - smtbmc yices
      - 142
+   * - ``no_overlap/no_overlap_induction``
+     - No two bookings on a port overlap (``--long`` only)
+     - Unbounded, 2-induction
+     - smtbmc bitwuzla
+     - 776
    * - ``no_overlap/queue``
      - A calendar queue keeps every request on its PTP adjustment
      - Unbounded, 1-induction
@@ -839,6 +844,11 @@ every top-level test checks the properties at the large and small sizes.
      - Bounded, 11 cycles from reset
      - smtbmc bitwuzla
      - 231
+   * - ``min_latency/booking_induction``
+     - Nothing is booked before its arrival plus the minimum latency (``--long`` only)
+     - Unbounded, 2-induction
+     - smtbmc bitwuzla
+     - 712
    * - ``min_latency/launch``
      - No frame starts on TX before its booked start
      - Unbounded, 1-induction
@@ -891,7 +901,8 @@ The three bounded guard-window rows were measured with ``formal/run.py --only`` 
 alone, three at a time, and ``guard_window/join`` on its own, while other jobs kept the load of the
 eight-core machine above 40. The tracker and adder proofs were not run again. The
 ``no_overlap/queue`` row was measured with ``formal/run.py --only`` on that proof alone, while other
-jobs kept the load average near 50, and took 135 s of processor time.
+jobs kept the load average near 50, and took 135 s of processor time. The two induction rows were
+measured with SymbiYosys on each proof alone, two at a time, at a load average between 15 and 20.
 
 Free list
 ~~~~~~~~~
@@ -996,7 +1007,7 @@ best-effort request held by a window, which the booker testbench covers.
 ``no_overlap_induction`` states the same property as a 2-induction with the lemmas. It reads
 three abstractions, each of which only widens what the booker can do or is proved on its own:
 
-- The window tracker's view and commit and the outcomes of the window check are free, because the
+- The window tracker's view and commit and the outcomes of the window check are cut free, because
   start of a booking never depends on them. They decide only whether and when a best-effort
   request is booked.
 - The RAM reads of the protected and best-effort queues are free words on their PTP adjustment
@@ -1008,13 +1019,14 @@ at the depth of both calendar queues with free pushes and pops, a push only into
 from a valid head and every pushed request on its PTP adjustment for a fixed gap. It asserts that
 every stored request, both requests of a RAM read and the head keep that adjustment.
 
-The induction did not decide. With bitwuzla the step ran for 18 minutes (25 minutes with the
-build) while other jobs kept the load average of the eight cores between 50 and 65, and yices ran
-10 minutes under the same load, and neither found a counterexample or a proof. Without the free
-queue reads, with every queue lemma, yices and bitwuzla ran undecided for 6 and 2 minutes. No
-counterexample to the step was seen, so no missing lemma is known. The solver did not finish the
-step over both calendars, their queue registers and the header pipeline, with its wrap-aware
-bounds at 52 bits, so ``no_overlap_induction`` runs only with ``formal/run.py --long``.
+With these abstractions the induction closes, so the property holds for every reachable state,
+at free request times, lengths, byte times and settings and at the widths of the formal build.
+With bitwuzla it took 776 s (547 s of processor time) while other jobs kept the load average of
+the eight cores between 15 and 20. That is beyond the limit of ``make formal``, so
+``no_overlap_induction`` runs only with ``formal/run.py --long`` and the bounded proof stays in
+``make formal``. Under a load average near 60 the same step ran 18 minutes undecided, and without
+the free queue reads, with every queue lemma, yices and bitwuzla ran undecided for 6 and 2
+minutes.
 
 Booking latency
 ~~~~~~~~~~~~~~~
@@ -1025,8 +1037,9 @@ booking starts exactly at the earliest time of its header request while the laun
 set-up time. It is bounded at 11 cycles from reset with bitwuzla, which holds the first two
 cut-through bookings and the first store-and-forward booking on each port. Its limits are those
 of the overlap proof. ``booking_induction`` reads the same abstractions as
-``no_overlap_induction`` and ran undecided for 7 minutes with bitwuzla under the same load, so it
-also runs only with ``formal/run.py --long``.
+``no_overlap_induction`` and closes by 2-induction with bitwuzla in 712 s (534 s of processor
+time) under the same load, so the booking-latency property also holds for every reachable state.
+It runs only with ``formal/run.py --long`` for the same reason.
 
 Guarded windows
 ~~~~~~~~~~~~~~~
