@@ -1024,9 +1024,10 @@ at free request times, lengths, byte times and settings and at the widths of the
 With bitwuzla it took 776 s (547 s of processor time) while other jobs kept the load average of
 the eight cores between 15 and 20. That is beyond the limit of ``make formal``, so
 ``no_overlap_induction`` runs only with ``formal/run.py --long`` and the bounded proof stays in
-``make formal``. Under a load average near 60 the same step ran 18 minutes undecided, and without
-the free queue reads, with every queue lemma, yices and bitwuzla ran undecided for 6 and 2
-minutes.
+``make formal``. Under a load average near 60 the same step ran 18 minutes undecided, and with
+yices instead of bitwuzla both inductions ran 14 minutes undecided at a load average near 30.
+Without the free queue reads, with every queue lemma, yices and bitwuzla ran undecided for 6 and
+2 minutes.
 
 Booking latency
 ~~~~~~~~~~~~~~~
