@@ -18,7 +18,7 @@ PYTHON := $(VENV)/bin/python
 
 include tools/flow.mk
 
-.PHONY: lint lists test elab coverage mutants synth gatesim pnr eq formal formal-faults clean
+.PHONY: lint lists test elab coverage mutants synth gatesim pnr eq formal formal-long formal-faults clean
 
 lint: lists $(addprefix lint-,$(BUILDS))
 
@@ -49,6 +49,10 @@ formal:
 
 formal-faults:
 	python3 formal/run.py --faults --out $(OUT)/formal --jobs $(JOBS)
+
+# The induction proofs that take longer than the limit of make formal, outside continuous integration
+formal-long:
+	python3 formal/run.py --long --timeout 2400 --out $(OUT)/formal --jobs $(JOBS)
 
 # Python for stimulus and scripts
 $(VENV)/ready:
