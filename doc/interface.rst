@@ -972,7 +972,7 @@ no window test. The entries of a table must be in order and apart, with
 ``start_i < stop_i <= C`` and ``stop_(i-1) <= start_i``, so the windows never overlap, across the
 cycle boundary too. The calendar checks this at commit. Windows may touch. ``C`` is below 2^25 ns
 (33.5 ms) by the width of its register. Every window should also start at least 10 ns after the
-one before it, because the calendar moves on by one window every two cycles. This is not checked,
+one before it, because the calendar moves on by one window every four cycles. This is not checked,
 and a denser table only delays best-effort bookings.
 
 You write the admin half one entry at a time and commit it with a base time ``T`` in ToD through
@@ -995,12 +995,31 @@ Entries at and above the count are neither read nor checked.
 While a commit is checked, the calendar takes no best-effort request. After an accepted commit the
 port's windows are the old windows that start before ``T``, then the new windows from ``T`` on. An
 old window that starts before ``T`` is kept whole even if it ends after ``T``, and every booking
-made earlier keeps its time, so start the first new window after the last old one ends. The commit
-stays pending until the calendar's horizon reaches the first old window that starts at or after
-``T``, and no later than when it reaches ``T``. The halves then change roles and you can write the
-next admin table. When the oper table is empty, as after reset, the halves change roles as soon as
-the commit is taken, and the new windows still begin at ``T``. A commit of an empty table ends the
-windows at ``T``.
+made earlier keeps its time, so start the first new window after the last old one ends.
+
+The calendar reads the oper half ahead of its horizon, ``max(now + MIN_LATENCY, next-free)``, where
+``now`` is LT in the cycle. It holds three windows of the port, the first one whose end the horizon
+has not reached and the two after it, and reads the next window once the horizon reaches the end
+of the first. The commit stays pending until the calendar reads the first old window that starts
+at or after ``T``, or finds it already held when it answers the commit. The halves then change
+roles and you can write the next admin table. To predict when, list the port's windows in order,
+with the old windows kept from earlier commits, and take the third window before the first old
+window at or after ``T``. The port's ``WINDOW_STATUS`` bit clears
+
+* within 8 cycles of the answer when the horizon has already reached the end of that window, or
+  when the port has fewer than three windows before the first old window at or after ``T``,
+* otherwise never before the horizon reaches the end of that window, and within 8 cycles of the
+  first cycle in which it does.
+
+The calendar passes at most one window every four cycles, so when the next-free time jumps across
+several windows, or the horizon moves on during the check of a commit, each window passed late
+delays the bit by up to four more cycles. The third window before the first old window at or
+after ``T`` ends before ``T``, so unless windows are passed late the bit clears at the latest
+8 cycles after the horizon reaches ``T``.
+
+When the oper table is empty, as after reset, the halves change roles as soon as the commit is
+taken, and the new windows still begin at ``T``. A commit of an empty table ends the windows at
+``T``.
 
 A commit is never refused for its lead when
 
