@@ -75,7 +75,7 @@ tests in its row. The cover points are described under Cover points.
      - ``top_window_jumbo``, ``top_latency_windows``, ``small_latency_windows``, ``windows_unit``
      - ``window_jumbo_deferred``, ``window_jumbo_dropped``, ``drop_no_gap``
    * - Window table commits and switches (Protected windows)
-     - ``top_window_switch``, ``top_window_faults``
+     - ``top_window_switch``, ``top_window_switch_pending``, ``top_window_faults``
      - ``window_switch_booked``, ``window_commit_refused``, ``error_commit_refused``
    * - Line-rate reading from the banks (Line-rate reading)
      - ``top_line_rate``, ``top_same_bank``, ``top_full_load``, ``cell_buffer_line_rate``,

@@ -1,5 +1,9 @@
 // Protected window and time tests
 
+  // Cycles from the horizon reaching a window end to WINDOW_STATUS reading 0, and between polls
+  localparam longint PENDING_CLEAR_CYCLES = 8;
+  localparam longint STATUS_POLL_CYCLES = 2;
+
   // Nanoseconds as model time
   function tb_time_t ns(longint value);
     return tb_time_t'(value) << TB_TIME_FRAC;
@@ -483,18 +487,25 @@
                               env.scoreboard.held_frames));
   endtask
 
-  // A commit made before the old table has reached its first window stays pending until the
-  // horizon reaches its base time, and the admin half stays closed meanwhile
+  // A commit ends once the calendar reads the first old window at or after its base time, which it
+  // does when the horizon reaches the end of the third window before that one
   task window_switch_pending();
     int egress = 1;
     tb_commit_e outcome;
     tb_window_table admin;
+    tb_window_table third;
     tb_time_t old_tod;
+    tb_time_t switch_lt;
+    tb_time_t passed_end;
+    tb_time_t min_latency;
+    longint reached;
+    longint cleared;
     bit [31:0] value;
     bit refused;
     longint starts[$];
     longint stops[$];
     window_setup(egress);
+    min_latency = tb_time::from_latency(env.cfg.min_latency);
 
     // Old table 45 us ahead, then the new one 36 us after its base
     starts = '{12_000};
@@ -508,14 +519,59 @@
     admin = windows(16_000, starts, stops);
     commit_windows(egress, admin, old_tod + ns(36_000), outcome);
     if (outcome != COMMIT_TAKEN) tb_log::error("windows: the new table must be taken");
+    switch_lt = admin.base;
+
+    // The old windows at T - 24 and T - 4 us come before the one at T + 16 us, so the commit ends
+    // when it is answered and the admin half takes entries again
+    expect_pending(egress, 0);
+    starts = '{1_000};
+    stops = '{2_000};
+    third = windows(10_000, starts, stops);
+    env.apb.write(hfg_regs_pkg::ADDR_WINDOW_PORT, egress);
+    env.apb.write(hfg_regs_pkg::ADDR_WINDOW_INDEX, 0);
+    env.apb.transfer(1, hfg_regs_pkg::ADDR_WINDOW_WRITE, 32'h1, 4'hF, value, refused);
+    if (refused) tb_log::error("windows: WINDOW_WRITE refused after the switch");
+    report_progress("window_switch_pending switched at the answer");
+
+    // Third table from T + 64 us. The windows at T - 24, T - 4, T + 3, T + 19, T + 35 and
+    // T + 51 us come before the first one at or after it (T + 67 us), and the third of them
+    // before that one ends at T + 21 us.
+    commit_windows(egress, third, switch_lt + ns(64_000), outcome);
+    if (outcome != COMMIT_TAKEN) tb_log::error("windows: the third table must be taken");
+    passed_end = switch_lt + ns(21_000);
     expect_pending(egress, 1);
 
-    // An entry write while the commit is pending is refused
+    // Refuse an entry write and a commit while the commit is pending
     env.apb.transfer(1, hfg_regs_pkg::ADDR_WINDOW_WRITE, 32'h1, 4'hF, value, refused);
     if (!refused) tb_log::error("windows: WINDOW_WRITE taken while the switch is pending");
     env.apb.read(hfg_regs_pkg::ADDR_ERROR_STATUS, value);
     if (refused && !value[4]) tb_log::error("windows: sticky APB error not set by the refused write");
     if (value[4]) env.apb.write(hfg_regs_pkg::ADDR_ERROR_STATUS, 32'h10);
+    env.apb.transfer(1, hfg_regs_pkg::ADDR_WINDOW_COMMIT, 32'h1, 4'hF, value, refused);
+    if (!refused) tb_log::error("windows: WINDOW_COMMIT taken while the switch is pending");
+    env.apb.read(hfg_regs_pkg::ADDR_ERROR_STATUS, value);
+    if (refused && !value[4]) tb_log::error("windows: sticky APB error not set by the refused commit");
+    if (value[4]) env.apb.write(hfg_regs_pkg::ADDR_ERROR_STATUS, 32'h10);
+    report_progress("window_switch_pending refused writes while pending");
+
+    // Poll the bit from 1 us before now + MIN_LATENCY reaches the end of that window
+    wait_lt(passed_end - min_latency - ns(1_000));
+    reached = env.time_model.first_cycle_reaching(passed_end - min_latency, env.sys.cycle);
+    cleared = -1;
+    while (cleared < 0 && env.sys.cycle < reached + 200) begin
+      env.apb.read(hfg_regs_pkg::ADDR_WINDOW_STATUS, value);
+      if (!value[egress]) cleared = env.apb.ready_cycle;
+    end
+    if (cleared < 0)
+      tb_log::error($sformatf("windows: WINDOW_STATUS of port %0d still set 200 cycles after cycle %0d, where the horizon reaches %s",
+                              egress, reached, tb_time::show(passed_end)));
+    else if (cleared < reached || cleared > reached + PENDING_CLEAR_CYCLES + STATUS_POLL_CYCLES)
+      tb_log::error($sformatf("windows: WINDOW_STATUS of port %0d read 0 in cycle %0d, expected in cycles %0d to %0d",
+                              egress, cleared, reached,
+                              reached + PENDING_CLEAR_CYCLES + STATUS_POLL_CYCLES));
+    else
+      tb_log::info($sformatf("windows: WINDOW_STATUS of port %0d cleared by cycle %0d, %0d cycles after the horizon reached %s",
+                             egress, cleared, cleared - reached, tb_time::show(passed_end)));
     report_progress("window_switch_pending checked");
     env.drain();
   endtask
