@@ -5,23 +5,26 @@ module hfg_booker_tracker_checker
 #(
     parameter int unsigned BOOK_NS_W = BT_NS_W
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             booker_tracker_read_slot,
-    input logic                             tracker_table_read,
-    input logic                             commit_start,
-    input logic                             commit_accept,
-    input logic                             commit_refuse,
-    input logic          [             1:0] commit_state_q,
-    input logic                             armed_q,
-    input window_count_t                    oper_count_q,
-    input logic          [             1:0] filled_q,
-    input bt_t           [WINDOW_SLOTS-1:0] slot_start,
-    input bt_t           [WINDOW_SLOTS-1:0] slot_stop,
-    input logic                             passed_valid_q,
-    input bt_t                              passed_stop_q,
-    input bt_t                              horizon_q,
-    input window_view_t                     tracker_calendar_view
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               booker_tracker_read_slot,
+    input logic                               tracker_table_read,
+    input window_address_t                    tracker_table_address,
+    input logic                               tracker_table_admin_half,
+    input logic                               tracker_table_locked,
+    input logic                               commit_start,
+    input logic                               commit_accept,
+    input logic                               commit_refuse,
+    input logic            [             1:0] commit_state_q,
+    input logic                               armed_q,
+    input window_count_t                      oper_count_q,
+    input logic            [             1:0] filled_q,
+    input bt_t             [WINDOW_SLOTS-1:0] slot_start,
+    input bt_t             [WINDOW_SLOTS-1:0] slot_stop,
+    input logic                               passed_valid_q,
+    input bt_t                                passed_stop_q,
+    input bt_t                                horizon_q,
+    input window_view_t                       tracker_calendar_view
 );
 
   localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
@@ -84,6 +87,13 @@ module hfg_booker_tracker_checker
       tracker_table_read |-> booker_tracker_read_slot)
   else $error("tracker read outside a read slot");
 
+  // Read the admin half only while it is closed to writes
+  admin_read_locked :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tracker_table_read && (tracker_table_address[WINDOW_ADDRESS_W-1] == tracker_table_admin_half)
+      |-> tracker_table_locked)
+  else $error("admin half read while it takes writes");
+
   // Commits are answered within a few cycles, and windows are withheld meanwhile
   commit_answered :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -119,6 +129,9 @@ bind hfg_window_tracker hfg_booker_tracker_checker #(
     .rst_n                   (rst_n),
     .booker_tracker_read_slot(booker_tracker_read_slot),
     .tracker_table_read      (tracker_table_read),
+    .tracker_table_address   (tracker_table_address),
+    .tracker_table_admin_half(tracker_table_admin_half),
+    .tracker_table_locked    (tracker_table_locked),
     .commit_start            (commit_start),
     .commit_accept           (commit_accept),
     .commit_refuse           (commit_refuse),
