@@ -999,12 +999,12 @@ made earlier keeps its time, so start the first new window after the last old on
 
 The calendar reads the oper half ahead of its horizon, ``max(now + MIN_LATENCY, next-free)``, where
 ``now`` is LT in the cycle. It holds three windows of the port, the first one whose end the horizon
-has not reached and the two after it, and reads the next window once the horizon reaches the end
-of the first. The commit stays pending until the calendar reads the first old window that starts
-at or after ``T``, or finds it already held when it answers the commit. The halves then change
-roles and you can write the next admin table. To predict when, list the port's windows in order,
-with the old windows kept from earlier commits, and take the third window before the first old
-window at or after ``T``. The port's ``WINDOW_STATUS`` bit clears
+has not reached and the two after it. Once the horizon is at or after the end of the first, the
+calendar passes that window and reads the next one. The commit stays pending until the calendar
+reads the first old window that starts at or after ``T``, or finds it already held when it answers
+the commit. The halves then change roles and you can write the next admin table. To predict when,
+list the port's windows in order, with the old windows kept from earlier commits, and take the third
+window before the first old window at or after ``T``. The port's ``WINDOW_STATUS`` bit clears
 
 * within 8 cycles of the answer when the horizon has already reached the end of that window, or
   when the port has fewer than three windows before the first old window at or after ``T``,
