@@ -523,7 +523,11 @@
 
     // The old windows at T - 24 and T - 4 us come before the one at T + 16 us, so the commit ends
     // when it is answered and the admin half takes entries again
-    expect_pending(egress, 0);
+    while (env.sys.cycle < admin.commit_cycle + PENDING_CLEAR_CYCLES) @(posedge env.sys.clk);
+    env.apb.read(hfg_regs_pkg::ADDR_WINDOW_STATUS, value);
+    if (value[egress])
+      tb_log::error($sformatf("windows: WINDOW_STATUS of port %0d still set in cycle %0d, %0d cycles after the answer",
+                              egress, env.apb.ready_cycle, env.apb.ready_cycle - admin.commit_cycle));
     starts = '{1_000};
     stops = '{2_000};
     third = windows(10_000, starts, stops);
