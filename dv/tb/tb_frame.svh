@@ -64,9 +64,6 @@ class tb_frame;
   tb_outcomes_t       may;
   tb_drop_e           sf_drop;
 
-  // Cycles that tail requests held ahead of it on its ingress can add to its booking decision
-  int                 decision_delay;
-
   // Result
   bit                 captured;
   bit                 was_ct;

@@ -284,8 +284,7 @@ class tb_scoreboard;
       tb_time_t earliest = tb_time::floor_bt(frame.tail_lt) + tb_time::from_latency(cfg.sf_latency);
       tb_time_t min_latency = tb_time::from_latency(cfg.min_latency);
       tb_time_t now_low = time_model.lt(frame.last_cycle) + min_latency;
-      tb_time_t now_high = tb_time::floor_bt(frame.tail_lt) + decision_window + min_latency +
-                           tb_time_t'(frame.decision_delay) * time_model.period();
+      tb_time_t now_high = tb_time::floor_bt(frame.tail_lt) + decision_window + min_latency;
 
       // A best-effort request is decided after the one ahead of it in the queue
       if (!frame.protect && model.has_windows(port, frame.last_cycle + booking_slack)) begin

@@ -1008,12 +1008,10 @@
           env.send(p, frame);
           shorts.push_back(frame);
         end
-      // The calendar takes no tail request while four dropped frames wait for their cells, and
-      // the specification gives the free list one release per cycle but no rate for the release
-      // of a dropped frame. So the frames behind a dropped frame may be decided this much later,
-      // which allows two cycles per cell and eight per frame of every frame of the storm.
-      release_wait = NUM_PORTS + 2 * (jumbo_cells + NUM_PORTS * trailing) +
-                     8 * NUM_PORTS * (1 + trailing);
+      // Poll the level for as long as the dropped cells may wait: (N + 1) x C + 64 cycles after
+      // the frames leave flight, which is at most the hold after the last beat of the last one
+      release_wait = 8 * NUM_PORTS + 8 + 8 * trailing + 64 +
+                     (NUM_PORTS + 1) * (jumbo_cells + NUM_PORTS * trailing);
       start = env.sys.cycle + 13 * lead_frames + 60;
       last_beat = start + MAX_FRAME_BYTES / 8 - 1;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1030,7 +1028,6 @@
         // which a place frees
         for (int n = 0; n < burst_frames; n++) begin
           frame = short_frame.copy();
-          frame.decision_delay = int'(release_wait) + (n + 1) * (NUM_PORTS - 1);
           if (n == 0) send_at(p, frame, last_beat + 8 * trailing + 1 + p % 8);
           else send_burst(p, frame);
           shorts.push_back(frame);
