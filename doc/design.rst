@@ -174,6 +174,11 @@ admission adds a gate and no register to the RX path, and the cut-through latenc
 cycle after its first beat. The parser still sees its beats for ``RX_FRAMES``, ``RX_BYTES`` and
 ``FCS_ERRORS``.
 
+The unit also owns the RX handshake. It holds ``rx_tready`` low and takes no beat while the core
+reset is asserted, and it clears the FCS error flag of every beat but the last before the
+classifier and the cell buffer see it. ``hfg_top`` therefore holds only instances and wiring, and
+every gate of the block is in a unit that layout places and routes.
+
 Every per-frame store between RX and the tail outcome holds a subset of the frames in flight, so
 eight frames bound all of them:
 

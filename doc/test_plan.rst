@@ -106,7 +106,7 @@ tests in its row. The cover points are described under Cover points.
      - ``top_regs``, ``small_regs``, ``regs_unit``, ``regs_unit_formal``
      - ``error_apb``
    * - Reset in mid-traffic and the first cycle after reset (Clock and reset)
-     - ``top_reset``, ``small_reset``, ``top_resets``
+     - ``top_reset``, ``small_reset``, ``top_resets``, ``rx_admit_unit``
      - ``reset_mid_traffic``, ``apb_first_cycle``, ``rx_first_cycle``
    * - Random start state (Clock and reset)
      - ``top_random_init``, ``top_resets``

@@ -63,33 +63,37 @@ module hfg_top
   // RX acceptance
   logic  [NUM_PORTS-1:0] rx_accept_valid;
   logic  [NUM_PORTS-1:0] rx_core_valid;
+  logic  [NUM_PORTS-1:0] rx_core_fcs_error;
   beat_t [NUM_PORTS-1:0] rx_core_beat;
   logic  [NUM_PORTS-1:0] admit_class_drop;
   logic  [NUM_PORTS-1:0] class_buffer_runt;
   logic  [NUM_PORTS-1:0] mode_admit_context_free;
 
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      rx_tready[port]              = reset_core_n;
-      rx_accept_valid[port]        = rx_tvalid[port] & reset_core_n;
-      rx_core_beat[port].data      = rx_tdata[port];
-      rx_core_beat[port].keep      = rx_tkeep[port];
-      rx_core_beat[port].last      = rx_tlast[port];
-      rx_core_beat[port].fcs_error = rx_fcs_error[port] & rx_tlast[port];
-    end
-  end
-
   // Admit whole frames while their ingress has room for them in flight
   hfg_rx_admit u_rx_admit (
       .clk                    (clk),
       .rst_n                  (reset_core_n),
-      .rx_admit_valid         (rx_accept_valid),
+      .rx_admit_valid         (rx_tvalid),
       .rx_admit_last          (rx_tlast),
+      .rx_admit_fcs_error     (rx_fcs_error),
       .class_admit_runt       (class_buffer_runt),
       .mode_admit_context_free(mode_admit_context_free),
+      .admit_rx_ready         (rx_tready),
+      .admit_class_rx_valid   (rx_accept_valid),
       .admit_core_valid       (rx_core_valid),
+      .admit_core_fcs_error   (rx_core_fcs_error),
       .admit_class_drop       (admit_class_drop)
   );
+
+  // RX beats to the classifier and the cell buffer
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rx_core_beat[port].data      = rx_tdata[port];
+      rx_core_beat[port].keep      = rx_tkeep[port];
+      rx_core_beat[port].last      = rx_tlast[port];
+      rx_core_beat[port].fcs_error = rx_core_fcs_error[port];
+    end
+  end
 
   // Time base outputs
   lt_t                                           time_lt;

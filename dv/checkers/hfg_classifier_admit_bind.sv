@@ -5,7 +5,7 @@ bind hfg_rx_admit hfg_classifier_admit_checker #(
 ) u_hfg_classifier_admit_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .rx_admit_valid         (rx_admit_valid),
+    .rx_admit_valid         (admit_class_rx_valid),
     .rx_admit_last          (rx_admit_last),
     .class_admit_runt       (class_admit_runt),
     .mode_admit_context_free(mode_admit_context_free),

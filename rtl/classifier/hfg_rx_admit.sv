@@ -11,9 +11,13 @@ module hfg_rx_admit
     input  logic                 rst_n,
     input  logic [NUM_PORTS-1:0] rx_admit_valid,
     input  logic [NUM_PORTS-1:0] rx_admit_last,
+    input  logic [NUM_PORTS-1:0] rx_admit_fcs_error,
     input  logic [NUM_PORTS-1:0] class_admit_runt,
     input  logic [NUM_PORTS-1:0] mode_admit_context_free,
+    output logic [NUM_PORTS-1:0] admit_rx_ready,
+    output logic [NUM_PORTS-1:0] admit_class_rx_valid,
     output logic [NUM_PORTS-1:0] admit_core_valid,
+    output logic [NUM_PORTS-1:0] admit_core_fcs_error,
     output logic [NUM_PORTS-1:0] admit_class_drop
 );
 
@@ -27,6 +31,13 @@ module hfg_rx_admit
   if (HOLD_CYCLES < 4) begin : g_short_hold
     $error("hold of %0d cycles is shorter than the tail decision", HOLD_CYCLES);
   end
+
+  // Accept no RX beat while the core is in reset
+  assign admit_rx_ready = {NUM_PORTS{rst_n}};
+  assign admit_class_rx_valid = rx_admit_valid & admit_rx_ready;
+
+  // Keep the FCS error flag on last beats only
+  assign admit_core_fcs_error = rx_admit_fcs_error & rx_admit_last;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic                     in_frame_q;
@@ -47,16 +58,16 @@ module hfg_rx_admit
     logic                     credit;
 
     // Decide at the first beat from registered state only, so RX sees no extra logic depth
-    assign first = rx_admit_valid[port] && !in_frame_q;
+    assign first = admit_class_rx_valid[port] && !in_frame_q;
     assign take = first && room_q;
-    assign admit_core_valid[port] = rx_admit_valid[port] && (in_frame_q ? admitted_q : room_q);
+    assign admit_core_valid[port] = admit_class_rx_valid[port] && (in_frame_q ? admitted_q : room_q);
 
     // Follow the frame boundaries of every accepted beat
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         in_frame_q <= 1'b0;
         admitted_q <= 1'b0;
-      end else if (rx_admit_valid[port]) begin
+      end else if (admit_class_rx_valid[port]) begin
         in_frame_q <= !rx_admit_last[port];
         if (first) begin
           admitted_q <= room_q;

@@ -11,9 +11,13 @@ module hfg_rx_admit_tb;
   logic                 rst_n;
   logic [NUM_PORTS-1:0] rx_admit_valid;
   logic [NUM_PORTS-1:0] rx_admit_last;
+  logic [NUM_PORTS-1:0] rx_admit_fcs_error;
   logic [NUM_PORTS-1:0] class_admit_runt;
   logic [NUM_PORTS-1:0] mode_admit_context_free;
+  logic [NUM_PORTS-1:0] admit_rx_ready;
+  logic [NUM_PORTS-1:0] admit_class_rx_valid;
   logic [NUM_PORTS-1:0] admit_core_valid;
+  logic [NUM_PORTS-1:0] admit_core_fcs_error;
   logic [NUM_PORTS-1:0] admit_class_drop;
 
   hfg_rx_admit #(
@@ -23,9 +27,13 @@ module hfg_rx_admit_tb;
       .rst_n                  (rst_n),
       .rx_admit_valid         (rx_admit_valid),
       .rx_admit_last          (rx_admit_last),
+      .rx_admit_fcs_error     (rx_admit_fcs_error),
       .class_admit_runt       (class_admit_runt),
       .mode_admit_context_free(mode_admit_context_free),
+      .admit_rx_ready         (admit_rx_ready),
+      .admit_class_rx_valid   (admit_class_rx_valid),
       .admit_core_valid       (admit_core_valid),
+      .admit_core_fcs_error   (admit_core_fcs_error),
       .admit_class_drop       (admit_class_drop)
   );
 
@@ -37,28 +45,74 @@ module hfg_rx_admit_tb;
   // Model of one port: the RX frame in progress and the cycles in which admitted frames leave
   int errors;
   int cycle;
-  int leave_at    [NUM_PORTS] [$];
-  int last_credit [NUM_PORTS];
-  int open_frame  [NUM_PORTS];
-  int beats_left  [NUM_PORTS];
-  int idle_left   [NUM_PORTS];
-  bit in_frame    [NUM_PORTS];
-  bit admitted    [NUM_PORTS];
-  bit runt        [NUM_PORTS];
-  bit runt_next   [NUM_PORTS];
-  bit refused_last[NUM_PORTS];
-  int free_at     [NUM_PORTS] [$];
+  int leave_at      [NUM_PORTS] [$];
+  int last_credit   [NUM_PORTS];
+  int open_frame    [NUM_PORTS];
+  int beats_left    [NUM_PORTS];
+  int idle_left     [NUM_PORTS];
+  bit in_frame      [NUM_PORTS];
+  bit admitted      [NUM_PORTS];
+  bit runt          [NUM_PORTS];
+  bit runt_next     [NUM_PORTS];
+  bit refused_last  [NUM_PORTS];
+  int free_at       [NUM_PORTS] [$];
   int admits;
   int refusals;
   int runts;
   int late;
   int heavy;
+  int reset_beats;
+  int masked_errors;
 
   function automatic void fail(string message);
     errors++;
     $display("[%0d] ERROR %s", cycle, message);
     if (errors > 20) $fatal(1, "stopped after %0d errors", errors);
   endfunction
+
+  // Drive a random FCS error flag on every port
+  task automatic drive_fcs_error();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rx_admit_fcs_error[port] = $urandom_range(0, 3) == 0;
+    end
+  endtask
+
+  // Check the FCS error flag that every port passes on
+  function automatic void check_fcs_error(int port);
+    if (admit_core_fcs_error[port] != (rx_admit_fcs_error[port] && rx_admit_last[port])) begin
+      fail($sformatf(
+           "port %0d FCS error %0b with flag %0b and last %0b",
+           port,
+           admit_core_fcs_error[port],
+           rx_admit_fcs_error[port],
+           rx_admit_last[port]
+           ));
+    end
+    if (rx_admit_fcs_error[port] && !rx_admit_last[port]) masked_errors++;
+  endfunction
+
+  // Offer beats in reset and check that none is taken
+  task automatic check_in_reset();
+    drive_fcs_error();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rx_admit_valid[port] = $urandom_range(0, 1);
+      rx_admit_last[port]  = $urandom_range(0, 1);
+      if (rx_admit_valid[port]) reset_beats++;
+    end
+    #100ps;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (admit_rx_ready[port] || admit_class_rx_valid[port] || admit_core_valid[port]) begin
+        fail($sformatf(
+             "port %0d in reset: ready %0b, accepted %0b, admitted %0b",
+             port,
+             admit_rx_ready[port],
+             admit_class_rx_valid[port],
+             admit_core_valid[port]
+             ));
+      end
+      check_fcs_error(port);
+    end
+  endtask
 
   // Forget every frame, as a reset does
   function automatic void clear_model();
@@ -80,6 +134,7 @@ module hfg_rx_admit_tb;
     int last_free;
     int free_cycle;
     int credit_cycle;
+    drive_fcs_error();
     for (int port = 0; port < NUM_PORTS; port++) begin
       bit valid;
       bit last;
@@ -114,6 +169,18 @@ module hfg_rx_admit_tb;
       class_admit_runt[port] = runt_next[port];
       mode_admit_context_free[port] = free;
       #100ps;
+
+      // Check the RX handshake and the beat
+      if (!admit_rx_ready[port] || admit_class_rx_valid[port] != valid) begin
+        fail($sformatf(
+             "port %0d out of reset: ready %0b, accepted %0b for valid %0b",
+             port,
+             admit_rx_ready[port],
+             admit_class_rx_valid[port],
+             valid
+             ));
+      end
+      check_fcs_error(port);
 
       // Check against the model
       flight = open_frame[port];
@@ -190,9 +257,12 @@ module hfg_rx_admit_tb;
     runts = 0;
     late = 0;
     heavy = 0;
+    reset_beats = 0;
+    masked_errors = 0;
     cycle = 0;
     rx_admit_valid = '0;
     rx_admit_last = '0;
+    drive_fcs_error();
     class_admit_runt = '0;
     mode_admit_context_free = '0;
     clear_model();
@@ -210,11 +280,13 @@ module hfg_rx_admit_tb;
       if (cycle == RESET_CYCLE) begin
         $display("[%0d] reset in mid-traffic after %0d admitted, %0d refused", cycle, admits,
                  refusals);
-        rx_admit_valid = '0;
         class_admit_runt = '0;
         mode_admit_context_free = '0;
         rst_n = 1'b0;
-        repeat (2) @(negedge clk);
+        repeat (2) begin
+          check_in_reset();
+          @(negedge clk);
+        end
         rst_n = 1'b1;
         clear_model();
       end
@@ -234,6 +306,15 @@ module hfg_rx_admit_tb;
            late
            ));
     end
+    if (reset_beats == 0 || masked_errors == 0) begin
+      fail($sformatf(
+           "no coverage: %0d beats offered in reset, %0d FCS errors off the last beat",
+           reset_beats,
+           masked_errors
+           ));
+    end
+    $display("%0d beats offered in reset, %0d FCS errors off the last beat masked", reset_beats,
+             masked_errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -252,7 +333,7 @@ bind hfg_rx_admit hfg_classifier_admit_checker #(
 ) u_hfg_classifier_admit_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .rx_admit_valid         (rx_admit_valid),
+    .rx_admit_valid         (admit_class_rx_valid),
     .rx_admit_last          (rx_admit_last),
     .class_admit_runt       (class_admit_runt),
     .mode_admit_context_free(mode_admit_context_free),
