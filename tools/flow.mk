@@ -65,3 +65,20 @@ eq:
 	done; \
 	if [ -n "$$failed" ]; then echo "eq: not proved for$$failed" >&2; exit 1; fi; \
 	echo "eq: proved for $(PNR_LIST)"
+
+# Layout and equivalence of each unit in turn, with the time of each step. A unit that
+# misses either goes on to the next, and the target fails at the end.
+.PHONY: signoff
+
+signoff:
+	@failed=; \
+	for unit in $(PNR_LIST); do \
+	  out=$(OUT)/pnr/$(PNR_BUILD)/$$unit; \
+	  start=$$(date +%s); \
+	  NUM_CORES=$(JOBS) SYNTH_THREADS=$(JOBS) tools/pnr.sh $$unit $(PNR_BUILD) $$out || failed="$$failed $$unit:pnr"; \
+	  middle=$$(date +%s); \
+	  EQ_THREADS=$(JOBS) tools/eq.sh $$unit $$out || failed="$$failed $$unit:eq"; \
+	  echo "signoff $$unit: layout $$((middle - start)) s, equivalence $$(($$(date +%s) - middle)) s"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "signoff: missed by$$failed" >&2; exit 1; fi; \
+	echo "signoff: layout and equivalence met by $(PNR_LIST)"
