@@ -87,7 +87,10 @@ reason for none) and the test or run that covers it. Test names are those of ``d
      - While a switch is pending the tracker presents old windows that start before the switch time,
        then new ones. A commit with too short a lead is refused with a sticky error.
      - ``booker_unit`` (admin table switch while frames are booked, a best-effort jumbo spanning
-       the switch time, and a commit with too short a lead); ``top_window_switch``
+       the switch time, and a commit with too short a lead); ``top_window_switch``;
+       ``top_window_switch_booked`` (fourteen frames booked on one egress across the switch, a
+       best-effort jumbo spanning it, and every held frame released on the cycle of its retry);
+       ``top_window_switch_pending`` (both bounds of the end of a pending switch)
    * - 9
      - The cut-through rate rule was inverted, so a frame to a faster egress was stomped although
        store-and-forward would deliver it.

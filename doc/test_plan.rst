@@ -54,7 +54,7 @@ tests in its row. The cover points are described under Cover points.
      - ``top_drops``, ``small_drops``, ``top_runts``, ``top_reserve``, ``top_no_cell``
      - ``drop_*``, ``outcome_*``
    * - Admission of at most eight frames in flight (Admission)
-     - ``top_runts``, ``rx_admit_unit``
+     - ``top_runts``, ``rx_admit_unit``, ``top_admit_fill``, ``top_drop_storm``
      - ``drop_admit``
    * - Parsing of tags, EtherType and PTP event messages (Parsing)
      - ``top_sf_pair``, ``top_correction``, ``top_sync_load``
@@ -75,7 +75,8 @@ tests in its row. The cover points are described under Cover points.
      - ``top_window_jumbo``, ``top_latency_windows``, ``small_latency_windows``, ``windows_unit``
      - ``window_jumbo_deferred``, ``window_jumbo_dropped``, ``drop_no_gap``
    * - Window table commits and switches (Protected windows)
-     - ``top_window_switch``, ``top_window_switch_pending``, ``top_window_faults``
+     - ``top_window_switch``, ``top_window_switch_booked``, ``top_window_switch_pending``,
+       ``top_window_faults``
      - ``window_switch_booked``, ``window_commit_refused``, ``error_commit_refused``
    * - Line-rate reading from the banks (Line-rate reading)
      - ``top_line_rate``, ``top_same_bank``, ``top_full_load``, ``cell_buffer_line_rate``,
@@ -160,6 +161,11 @@ Corner cases
        fragments behind them, and no frame overflowing staging
      - ``top_staging_overflow``
      - ``release_backlog``, ``drop_queue_full``
+   * - Jumbo frames from every port dropped at once at the full queue of a stopped TX MAC, in rounds
+       with more short frames dropped behind each, while 64-byte frames run between the other
+       ports, with every refusal, drop and free-cell level predicted
+     - ``top_drop_storm``, ``small_drop_storm``
+     - ``release_backlog``, ``drop_queue_full``, ``drop_admit``
    * - A booking that spans a seconds rollover of the ToD
      - ``top_window_rollover``, ``top_tod_rollover``
      - ``booked_over_rollover``
@@ -173,7 +179,7 @@ Corner cases
      - ``top_five_to_one``
      - ``ct_five_to_one``
    * - An admin-table switch with frames booked on both sides of it
-     - ``top_window_switch``
+     - ``top_window_switch``, ``top_window_switch_booked``
      - ``window_switch_booked``
    * - Eight ports to one egress with every frame in one start bank
      - ``top_same_bank``
