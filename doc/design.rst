@@ -1027,8 +1027,9 @@ every stored request, both requests of a RAM read and the head keep that adjustm
 With these abstractions the induction closes, so the property holds for every reachable state,
 at free request times, lengths, byte times and settings and at the widths of the formal build.
 With bitwuzla it took 776 s (547 s of processor time) while other jobs kept the load average of
-the eight cores between 15 and 20. That is beyond the limit of ``make formal``, so
-``no_overlap_induction`` runs only with ``formal/run.py --long`` and the bounded proof stays in
+the eight cores between 15 and 20, and 502 s in ``make formal-long`` on the RTL of this release
+under a similar load. That is too close to the limit of ``make formal``, so
+``no_overlap_induction`` runs only with ``make formal-long`` and the bounded proof stays in
 ``make formal``. Under a load average near 60 the same step ran 18 minutes undecided, and with
 yices instead of bitwuzla both inductions ran 14 minutes undecided at a load average near 30.
 Without the free queue reads, with every queue lemma, yices and bitwuzla ran undecided for 6 and
@@ -1044,8 +1045,9 @@ set-up time. It is bounded at 11 cycles from reset with bitwuzla, which holds th
 cut-through bookings and the first store-and-forward booking on each port. Its limits are those
 of the overlap proof. ``booking_induction`` reads the same abstractions as
 ``no_overlap_induction`` and closes by 2-induction with bitwuzla in 712 s (534 s of processor
-time) under the same load, so the booking-latency property also holds for every reachable state.
-It runs only with ``formal/run.py --long`` for the same reason.
+time) under the same load (400 s in ``make formal-long`` on the RTL of this release), so the
+booking-latency property also holds for every reachable state. It runs only with
+``make formal-long`` for the same reason.
 
 Guarded windows
 ~~~~~~~~~~~~~~~

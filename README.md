@@ -22,11 +22,14 @@ clock). The reference flow is ASAP7 at 425 MHz.
 
 ## Release 1.0
 
-This is release 1.0 of the block. It has every feature listed below, the large build meets
-425 MHz in synthesis for ASAP7 at the slow corner, every unit is placed and routed at the formal
-size at both corners, and no known issue loses or corrupts a frame or hangs the block. The small
-build misses the clock by 16 ps in synthesis. The measured results, each with the make
-target that measured it, and the known issues are listed below.
+This is release 1.0 of the block. It has every feature listed below, and no known issue loses or
+corrupts a frame or hangs the block. Both builds meet 425 MHz in synthesis for ASAP7 at the slow
+corner, every unit of the formal build is placed and routed with every layout check met at the WC
+and BC corners, every routed netlist is proved equal to its synthesized netlist, and the
+synthesized small build passes its gate-level checks. One sign-off step is not met after two
+attempts: the proof that the synthesized netlist equals the RTL has no answer for the time base,
+the booker and the cell buffer, while it passes for the other eight units. Known issues gives its
+best figures. The measured results, each with the make target that measured it, are listed below.
 
 ## Features
 
@@ -35,7 +38,8 @@ target that measured it, and the known issues are listed below.
 - Parser for zero to two VLAN tags and PTP event messages, exact-match flow table (256 or 64
   entries) with fixed lookup slots, and status bits computed once per frame.
 - 256-byte cells in eight interleaved banks with a fixed bank rotation, a free start bank per
-  frame, a packed free list, per-frame link lists and a drop walker.
+  frame, a packed free list, per-frame link lists and a drop walker, with a release queue in front
+  of the walker that takes every dropped frame at once, so no release backlog delays a tail record.
 - Cut-through from the ingress staging buffer with two tap readers per ingress, paced at the egress
   byte time, with stomping (inverted FCS) of frames that fail after their head has left.
 - Per-port calendar with next-free time at 2^-40 ns, protected, best-effort and departure queues
@@ -88,14 +92,15 @@ reported but do not fail their targets.
 
 Outside continuous integration, `make synth` synthesizes the large build for ASAP7 at the slow
 corner (`UNIT=<module>` for one unit), `make pnr` places and routes every unit at the formal size
-at both corners, `make eq` proves each routed netlist equal to its RTL, and `make gatesim`
-simulates the synthesized small build.
+at both corners, `make eq` proves each routed netlist equal to its RTL, `make signoff` does both
+for the units in `PNR_UNIT`, one after the other, and `make gatesim` simulates the synthesized
+small build. `make formal-long` adds the two induction proofs that take longer than the limit of
+`make formal`.
 
-One run of `.ci/run` on a clean clone with an empty HOME took 40 minutes on the 8-core build
-machine, with a synthesis, a gate-level run and an equivalence proof running beside it:
-`make test` 27 minutes (80 tests from 13 Verilator builds on eight jobs, the builds taking most of
-it), `make formal` 4 minutes, and `make lint`, `make elab`, `make coverage` and `make mutants`
-together the remaining 9 minutes.
+One run of `.ci/run` on a clean clone with an empty HOME took 29 minutes on the 8-core build
+machine, with layout and synthesis runs beside it: `make test` 20 minutes (83 tests), `make formal`
+4 minutes, and `make lint`, `make elab`, `make coverage` and `make mutants` together the remaining
+5 minutes.
 
 ## Measured results
 
@@ -115,35 +120,40 @@ targets are the requirements' figures.
 | Nine ports at full load, 64 bytes, random phase | no loss, no late launch | 2,700 of 2,700 frames out, 0 late launches | `make test TESTS=top_full_load` |
 | A TX MAC held for five sixths of the booking range (narrowed to 2^22 ns), 212 frames to the port | every held departure due at once after the stall, drops as predicted | 195 frames out with gaps of at most 1 cycle (41 allowed), `QUEUE_FULL_DROP` 11 as predicted | `make test TESTS=top_tx_stall_long` |
 | Refused frames at eight frames in flight per ingress, 2,808 frames | each refusal predicted | 421 of 864 good frames missing from TX, exactly the predicted ones, 0 errors | `make test TESTS=top_admit_fill` |
+| Jumbo frames from all nine ports dropped at once at the full queue of a stalled egress, four rounds with up to six 64-byte frames dropped behind each, 1,440 64-byte frames between the other ports | every refusal and drop predicted, no frame dropped for want of a cell | `ADMIT_DROP` 25 per port and `QUEUE_FULL_DROP` 148, both as predicted, `NO_CELL_DROP` 0, lowest free-cell level 1,526 of 2,048 | `make test TESTS=top_drop_storm` (`small_drop_storm`) |
+| Release of dropped cells while cells wait, against one cell per `N + 1` cycles | never more than 64 cycles behind | the worst cell 1 cycle ahead of that rate in the large build and 3 cycles behind it in the small build (a checker measures it and does not assert it) | `make test TESTS=top_drop_storm,small_drop_storm,top_dropped_burst,top_staging_overflow` |
 | Mutants, 30 one-line faults drawn over every unit | each killed, proved equivalent or waived (at most two) | 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Proofs at two ports, 16 cells and four windows | every property decided | 11 of 11 proofs pass, six of them unbounded; the no-overlap, booking-latency, frame-once and three guard-window proofs are bounded (table in `doc/design.rst`) | `make formal` |
-| Line and branch coverage of the RTL over the suite | at least 90 % each | lines 99.9 % (4,042 of 4,047), branches 99.6 % (4,288 of 4,306), with the exclusions of `dv/coverage.vlt` | `make test` then `make coverage` |
-| Cover points | every point hit | 48 of 53 hit; the other five are listed with their reasons in `dv/known_unhit.list` | `make coverage` |
-| Large build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 54 ps to spare; 1,402,149 cells, 292,312 registers, 493,741 um2 | `make synth` |
-| Large build, each unit synthesized alone, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | every unit meets it, the booker with 46 ps to spare (table below) | `make synth UNIT=<module>` |
-| Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | missed by 16 ps, on a path from a booker calendar's departure aging into a launcher queue; 833,684 cells, 178,677 registers, 270,118 um2 | `make synth BUILD=small` |
-| Every unit of the formal build placed and routed, WC and BC corners | no negative setup or hold slack, every net routed, no router violation | met by all eleven units (table below); the cell buffer only before the port clock fix | `make pnr` |
+| Proofs at two ports, 16 cells and four windows | every property decided | 13 of 13 proofs pass in 209 s, seven of them unbounded; the no-overlap, booking-latency, frame-once and three guard-window booking proofs are bounded (table in `doc/design.rst`) | `make formal` |
+| No-overlap and booking-latency proofs by induction | every property decided | both pass, unbounded by 2-induction, in 502 s and 400 s | `make formal-long` |
+| Line and branch coverage of the RTL over the suite | at least 90 % each | lines 99.9 % (4,068 of 4,073), branches 99.6 % (4,308 of 4,325), with the exclusions of `dv/coverage.vlt` | `make test` then `make coverage` |
+| Cover points | every point hit | 52 of 52 hit | `make coverage` |
+| Large build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 39 ps to spare; 1,422,830 cells, 295,762 registers, 499,192 um2 | `make synth` |
+| Large build, each unit synthesized alone, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | every unit meets it (table below) | `make synth UNIT=<module>` |
+| Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 56 ps to spare; 839,371 cells, 180,561 registers, 272,368 um2 | `make synth BUILD=small` |
+| Every unit of the formal build placed and routed, WC and BC corners | no negative setup or hold slack, every net routed, no router violation, both delays on every port | met by all eleven units (table below) | `make pnr` |
 | Routed netlist equal to the synthesized one, and synthesized netlist equal to the RTL | proved | routed = synthesized proved for all eleven units; synthesized = RTL proved for eight, no answer for the time base, the booker and the cell buffer | `make eq` |
-| Synthesized small build (833,684 cells) in the simulator with the ASAP7 cell models | one top-level test passes, every control output known after a reset from X | `small_sf_pair` passes (88 frames, 48 event messages, checked by its scoreboard and check script, 95 s), every control output known in each of 1,000 cycles from the first cycle after reset; an unreset register planted in a copy is caught | `make gatesim` |
+| Synthesized small build (839,371 cells) in the simulator with the ASAP7 cell models | one top-level test passes, every control output known after a reset from X | `small_sf_pair` passes (checked by its scoreboard and check script, 275 s), every control output known in each of 1,000 cycles from the first cycle after reset, on the netlist and on the RTL; an unreset register planted in a copy is caught | `make gatesim` |
 
 The synthesis figures are synthesis's own estimate of the layout. Each unit of the large build,
-synthesized alone under the same constraints, gives these figures. The booker row was measured
-after its latest change, the other rows before it on unchanged RTL.
+synthesized alone under the same constraints, gives these figures. The rows of the booker, the
+launcher, the mode selector and RX admission were measured on the RTL of this release, and the
+other rows on earlier RTL of their units. The cell buffer's row predates its release path change,
+and its unit synthesis was not run again before this release was made.
 
 | Unit | Registers | Cells | Area (um2) | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|
 | `hfg_cell_buffer` | 120,171 | 590,839 | 279,621 | +6 | `make synth UNIT=hfg_cell_buffer` |
-| `hfg_booker` | 71,972 | 355,147 | 144,633 | +46 | `make synth UNIT=hfg_booker` |
+| `hfg_booker` | 71,091 | 352,022 | 144,156 | +58 | `make synth UNIT=hfg_booker` |
 | `hfg_classifier` | 33,590 | 143,556 | 21,115 | +27 | `make synth UNIT=hfg_classifier` |
-| `hfg_launcher` | 30,031 | 185,844 | 25,657 | +33 | `make synth UNIT=hfg_launcher` |
-| `hfg_mode_select` | 12,873 | 47,876 | 7,003 | +32 | `make synth UNIT=hfg_mode_select` |
+| `hfg_launcher` | 30,031 | 187,589 | 25,811 | +6 | `make synth UNIT=hfg_launcher` |
+| `hfg_mode_select` | 17,422 | 64,979 | 12,291 | +1 | `make synth UNIT=hfg_mode_select` |
 | `hfg_stats` | 12,070 | 43,034 | 8,096 | +119 | `make synth UNIT=hfg_stats` |
 | `hfg_pon_sched` | 4,509 | 19,625 | 3,151 | +1 | `make synth UNIT=hfg_pon_sched` |
 | `hfg_regs` | 3,000 | 12,216 | 1,974 | +31 | `make synth UNIT=hfg_regs` |
 | `hfg_time_base` | 4,228 | 18,734 | 3,041 | +13 | `make synth UNIT=hfg_time_base` |
-| `hfg_rx_admit` | 846 | 1,934 | 394 | +696 | `make synth UNIT=hfg_rx_admit` |
+| `hfg_rx_admit` | 855 | 1,981 | 401 | +775 | `make synth UNIT=hfg_rx_admit` |
 | `hfg_reset_sync` | 2 | 5 | 1 | +1499 | `make synth UNIT=hfg_reset_sync` |
-| all units | 293,292 | 1,418,810 | 494,684 | | |
+| all units | 296,969 | 1,434,580 | 499,658 | | |
 
 Most of the registers hold data that stays in flops. The ingress staging buffers of the cell buffer
 alone take 73,728 of them.
@@ -157,54 +167,63 @@ queues and the cell buffer's banks are RAM macros. Slacks are in ps, at 425 MHz.
 | Unit | Cells | Macros | Util. | WC setup | WC hold | BC setup | BC hold | Routed = synthesized | Synthesized = RTL |
 |---|---|---|---|---|---|---|---|---|---|
 | `hfg_reset_sync` | 126 | 0 | 1.8 % | +1493.2 | +67.1 | +1582.0 | +31.1 | proved | proved |
-| `hfg_rx_admit` | 317 | 0 | 47.0 % | +711.3 | +25.3 | +811.4 | +14.4 | proved | proved |
+| `hfg_rx_admit` | 336 | 0 | 46.8 % | +774.7 | +28.7 | +844.8 | +12.7 | proved | proved |
 | `hfg_regs` | 11,798 | 0 | 49.4 % | +509.2 | +25.1 | +813.1 | +6.3 | proved | proved |
 | `hfg_time_base` | 21,127 | 0 | 46.2 % | +215.0 | +45.4 | +667.0 | +18.9 | proved | no answer |
 | `hfg_pon_sched` | 7,790 | 0 | 48.8 % | +119.4 | +31.6 | +842.1 | +12.5 | proved | proved |
 | `hfg_stats` | 12,532 | 0 | 43.3 % | +548.8 | +61.7 | +1201.1 | +18.0 | proved | proved |
-| `hfg_mode_select` | 14,646 | 0 | 47.3 % | +111.6 | +36.4 | +514.3 | +13.0 | proved | proved |
+| `hfg_mode_select` | 19,251 | 0 | 45.9 % | +124.0 | +25.6 | +515.6 | +11.0 | proved | proved |
 | `hfg_classifier` | 20,341 | 0 | 45.9 % | +180.1 | +32.3 | +764.9 | +11.7 | proved | proved |
-| `hfg_launcher` | 49,086 | 0 | 45.5 % | +216.4 | +31.1 | +674.1 | +9.9 | proved | proved |
-| `hfg_booker` | 114,781 | 58 | 42.8 % | +127.5 | +33.6 | +476.8 | +11.4 | proved | no answer |
-| `hfg_cell_buffer` | 295,536 | 2 | 44.1 % | +28.4 | +61.1 | +541.0 | +22.0 | proved | no answer |
+| `hfg_launcher` | 49,503 | 0 | 45.8 % | +182.8 | +29.8 | +657.7 | +13.0 | proved | proved |
+| `hfg_booker` | 115,205 | 58 | 43.0 % | +125.1 | +33.6 | +469.3 | +12.6 | proved | no answer |
+| `hfg_cell_buffer` | 289,179 | 2 | 43.6 % | +76.7 | +24.0 | +432.3 | +25.5 | proved | no answer |
 
-Every run has every net routed and no violation left by the router (`make pnr`, then `make eq`).
-The cell buffer was routed before the floorplan hook that aligns the port clock with the clock
-tree, so its input ports were timed about 400 ps apart from the tree, and its figures do not count
-as sign-off.
+Every run has every net routed, no violation left by the router and a minimum and a maximum delay
+on every port (`make pnr`, then `make eq`, or `make signoff`). The rows of the mode selector, the
+launcher, the booker, the cell buffer and RX admission were measured on the RTL of this release,
+and the time base was laid out again with equivalence hints. The other five units have the same
+RTL as in their earlier runs, whose figures stand. `hfg_top` itself holds only instances and
+wiring, so every gate of the block is in one of these runs.
 
 ## Known issues
 
 Each line gives the issue and its reason. The failing tests are in `dv/known_failing.list` and the
 cover points that no passing test reaches are in `dv/known_unhit.list`. Neither fails its target.
 
+- The proof that the synthesized netlist equals the RTL has no answer for the time base, the booker
+  and the cell buffer, so equivalence to the RTL rests for them on the routed = synthesized proof
+  and the tests. The best figures after two attempts: on the time base, with equivalence hints from
+  the same synthesis run, the first link of the hint chain stayed open with 21,215 points
+  undecided after 3,595 s, and the search without hints found no partner for its 95 register
+  copies. On the booker the proof was stopped without an answer after 37 minutes, and on the cell
+  buffer after 23 minutes. A trial outside the flow proved all three links of the time base's
+  chain, but the proof checker did not accept the certificate (`make eq`, notes in
+  `tools/README.rst`).
 - `cell_buffer_read_bank_backlog` fails: a backlog of short frames that all need one bank, held on
   more than five egress ports and then drained at once, is read below line rate (0.63 of line rate
   at 64 bytes on nine ports, large build), because each bank serves one read per step and the
   calendar does not reserve read slots. Such frames launch late and are counted. The limit is
   stated in `doc/interface.rst` (Line-rate reading).
-- The admission hold of `8 x N + 8` cycles after a frame's last beat does not hold when several
-  ports drop jumbo frames at the full queue of a stalled egress at once. A dropped frame's context
-  is freed only when its tail record is taken, which waits for the release of the frames dropped
-  before it at about one cell per cycle, so credits came back up to 433 cycles late in the large
-  build and 178 in the small one. Frames are refused later than the specification states, and the
-  admission checker fails `top_staging_overflow` and `top_dropped_burst`. Nothing is lost or
-  corrupted. The fix, a specification rule or a per-port release queue in the mode selector, is
-  not decided.
-- Five cover points are unhit: a staging overflow drop (no test has overflowed staging), four
-  dropped frames waiting at one calendar (its test fails on the admission checker), the two tap
-  forms of a stomped cut-through frame (`top_tap_fault` stomps two frames in those forms but the
-  points do not count them, which has not been traced), and a booking right after an admin-table
-  switch that found departures booked (its test saw one best-effort frame start 9 ns after the
-  bound that the testbench allows, with no late launch counted, and was left out until the model
-  or the design is found wrong). The reasons are in `dv/known_unhit.list`.
-- The guard-window property is proved in parts. The tracker's view of the table is proved
-  unbounded and the adders equal to plain sums, but the three proofs of the bookings are bounded
-  at 9 cycles from reset, which reach the first cut-through booking of each port and no
-  store-and-forward booking, held request, second commit or full queue. The step that joins their
-  facts into "clear of every window" is argued in `doc/design.rst` and not checked by a tool. The
-  no-overlap, booking-latency and frame-once proofs are bounded at 12, 11 and 15 cycles. Every
-  property is also checked by its bound checker in every top-level test.
+- The guard-window property is proved in parts. The tracker's view of the table, the adders and
+  the step that joins the facts of the booking proofs into "clear of every window"
+  (`guard_window/join`) are proved unbounded. The three booking proofs are bounded at 9 cycles
+  from reset after two attempts to go deeper. They reach the first cut-through booking of each
+  port against a table in force, and no store-and-forward booking (first reached in cycle 10), no
+  request held by a window (held in cycle 10, booked in cycle 14) and no full queue. A second
+  commit is reached at no depth, because the tracker contract takes one commit per port. At 11
+  cycles `guard_window/place` passed in 402 to 1,217 s and `guard_window` had no answer in
+  1,500 s, both beyond the limit of `make formal`. Every property is also checked by its bound
+  checker in every top-level test.
+- The no-overlap and booking-latency properties are proved unbounded only by `make formal-long`
+  (502 s and 400 s), because their inductions do not fit the 540 s limit of `make formal` with a
+  margin. They cut the window outcomes free, take queue reads as free words on their PTP adjustment
+  (proved by `no_overlap/queue`) and use the plain adders of `guard_window/arith`. In continuous
+  integration the same properties are bounded at 12 and 11 cycles, and frame-once at 15.
+- The release rate of dropped cells (one cell per `N + 1` cycles while cells wait) and the rule
+  that staging never overflows in the block are argued in `doc/design.rst`, not proved. A checker
+  measures the rate in every top-level test without asserting it. Cells that wait for release are
+  not free, so `NO_CELL_DROP` and `PROTECTED_RESERVE` can act earlier while many dropped frames
+  wait, as the specification states.
 - Bookings use byte times 488 ppm longer than the wire, the headroom that covers a rise of the
   frequency word. Software must keep the frequency word within 2^29 of every value it had in the
   last 134 ms, and raise a port's byte time only while nothing is booked on it. The block does not
@@ -215,30 +234,36 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
 - After a long TX stall the frames booked right after it meet a MAC that is still sending the held
   frames, and are launched late (counted in `LATE_LAUNCH`) until the backlog has drained, because
   the booker does not see launches. `top_tx_stall` shows it on the stalled port only.
-- Outside `top_correction`, `top_runts`, `top_admit_fill` and `top_tx_stall`, the testbench still
-  predicts some outcomes within a range, for example `ADMIT_DROP` in the random tests and the
-  booking of a store-and-forward frame between its earliest and latest decision cycle. No test
-  puts a key beat exactly in the lookup slot of the last waiting overflow frame, and no test
-  drops a cut-through frame whose tap faulted before its launch. The booker's unit testbench does
-  not load the bound property checker, which runs in the top-level tests only, and `top_latency`
-  measures cut-through frames only.
+- Outside `top_correction`, `top_runts`, `top_admit_fill`, `top_drop_storm` and `top_tx_stall`,
+  the testbench still predicts some outcomes within a range, for example `ADMIT_DROP` in the
+  random tests and the booking of a store-and-forward frame between its earliest and latest
+  decision cycle. The model's early judgement of which frames may be refused uses a slack of
+  `2 x N + 24` cycles, shorter than the hold, so only the admission replays are exact. A
+  best-effort frame that may have been held by a window is allowed up to its retry at the window's
+  end plus some cycles, and only the held frames of `top_window_switch_booked` are pinned to their
+  exact cycle. No test puts a key beat exactly in the lookup slot of the last waiting overflow
+  frame. The booker's unit testbench does not load the bound property checker, which runs in the
+  top-level tests only, and `top_latency` measures cut-through frames only.
+- Some cover points depend on exact cycle alignment that the specification leaves free.
+  `ct_stomp_tap_empty` is hit in one round of `top_tap_fault` (a late cut-through frame whose tap
+  faults at its first beat, which leaves as a 12-byte stomped frame), and `window_switch_booked`
+  depends on when the tracker takes up the new table. A timing change in the design could leave
+  them unhit without a test failing, and `make coverage` would then fail. The specification does
+  not say which stomped form a tap fault at the first beat gives, so the test accepts both.
+- The time at which a pending window commit ends is specified from the tracker's reading ahead.
+  The four cycles that each window passed late can add are stated but exercised by no test.
 - Mutants M021 and M029 are waived as reset values of data registers that no output of the block
   can show, without an equivalence proof (`dv/mutants/waivers.list`).
-- The free list takes one release per cycle for all readers, which is close to its limit at full
-  load (0.79 releases per cycle at 64 bytes on nine ports).
+- The free list takes one release per cycle for all readers and the walker, which is close to its
+  limit at full load (0.79 releases per cycle at 64 bytes on nine ports).
 - A window commit pauses best-effort booking on its port for up to 130 cycles while the tracker
   checks the table.
-- Layout covers the formal build unit by unit. The statements of `hfg_top` itself (the port wiring
-  and the reset gating of the RX ports) are in no routed run, no routed run times a path between
-  units, the reset release into the units is timed in none, and each unit's ports assume the 30 %
-  interface budget. The cell buffer must be routed again with the port clock aligned. The
-  equivalence of the synthesized netlist to the RTL has no answer for the time base, the booker
-  and the cell buffer, whose register copies the proof could not pair without hints from the same
-  synthesis run. Layout now asks synthesis for those hints, but only the time base has been laid
-  out again with them, and its proof had not ended when this release was made. Hold slack at the fast corner is thin in places (6.3 ps in the register block). The
-  router's own count is the only DRC check, because ASAP7 has no sign-off deck here.
-- The whole small build misses 425 MHz by 16 ps in synthesis, on a path from a calendar's
-  departure aging register through the booker's departure output into a launcher queue
-  (`make synth BUILD=small`), while the large build meets it. The path was not retimed in this release, after two rounds of booker timing fixes.
-  The ideal-clock slack of the booker is still -272 ps (the layout estimate decides). The large build has not been simulated at
-  gate level, and the bound checkers do not run on a netlist.
+- Layout covers the formal build unit by unit, which the size of the whole top (some 427,000
+  cells) requires. No routed run times a path between units, and each unit's ports assume the
+  30 % interface budget. The release of the core reset into `rx_tready` and the RX accept path is
+  timed in no run, because `rst_n` is a false path in the unit's constraints. Hold slack at the
+  fast corner is thin in places (6.3 ps in the register block). The router's own count is the only
+  DRC check, because ASAP7 has no sign-off deck here.
+- The timing margins of this release are small: the mode selector alone meets the clock with
+  1 ps and the launcher with 6 ps in synthesis, and the whole large build with 39 ps. The large
+  build has not been simulated at gate level, and the bound checkers do not run on a netlist.
