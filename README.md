@@ -135,14 +135,13 @@ targets are the requirements' figures.
 | Synthesized small build (839,371 cells) in the simulator with the ASAP7 cell models | one top-level test passes, every control output known after a reset from X | `small_sf_pair` passes (checked by its scoreboard and check script, 275 s), every control output known in each of 1,000 cycles from the first cycle after reset, on the netlist and on the RTL; an unreset register planted in a copy is caught | `make gatesim` |
 
 The synthesis figures are synthesis's own estimate of the layout. Each unit of the large build,
-synthesized alone under the same constraints, gives these figures. The rows of the booker, the
-launcher, the mode selector and RX admission were measured on the RTL of this release, and the
-other rows on earlier RTL of their units. The cell buffer's row predates its release path change,
-and its unit synthesis was not run again before this release was made.
+synthesized alone under the same constraints, gives these figures. The rows of the cell buffer,
+the booker, the launcher, the mode selector and RX admission were measured on the RTL of this
+release, and the other rows on the same RTL in earlier runs.
 
 | Unit | Registers | Cells | Area (um2) | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|
-| `hfg_cell_buffer` | 120,171 | 590,839 | 279,621 | +6 | `make synth UNIT=hfg_cell_buffer` |
+| `hfg_cell_buffer` | 119,977 | 590,029 | 279,437 | +1 | `make synth UNIT=hfg_cell_buffer` |
 | `hfg_booker` | 71,091 | 352,022 | 144,156 | +58 | `make synth UNIT=hfg_booker` |
 | `hfg_classifier` | 33,590 | 143,556 | 21,115 | +27 | `make synth UNIT=hfg_classifier` |
 | `hfg_launcher` | 30,031 | 187,589 | 25,811 | +6 | `make synth UNIT=hfg_launcher` |
@@ -153,7 +152,7 @@ and its unit synthesis was not run again before this release was made.
 | `hfg_time_base` | 4,228 | 18,734 | 3,041 | +13 | `make synth UNIT=hfg_time_base` |
 | `hfg_rx_admit` | 855 | 1,981 | 401 | +775 | `make synth UNIT=hfg_rx_admit` |
 | `hfg_reset_sync` | 2 | 5 | 1 | +1499 | `make synth UNIT=hfg_reset_sync` |
-| all units | 296,969 | 1,434,580 | 499,658 | | |
+| all units | 296,775 | 1,433,770 | 499,474 | | |
 
 Most of the registers hold data that stays in flops. The ingress staging buffers of the cell buffer
 alone take 73,728 of them.
@@ -264,6 +263,7 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   timed in no run, because `rst_n` is a false path in the unit's constraints. Hold slack at the
   fast corner is thin in places (6.3 ps in the register block). The router's own count is the only
   DRC check, because ASAP7 has no sign-off deck here.
-- The timing margins of this release are small: the mode selector alone meets the clock with
-  1 ps and the launcher with 6 ps in synthesis, and the whole large build with 39 ps. The large
+- The timing margins of this release are small: the cell buffer and the mode selector alone meet
+  the clock with 1 ps and the launcher with 6 ps in synthesis, and the whole large build with
+  39 ps. The large
   build has not been simulated at gate level, and the bound checkers do not run on a netlist.
