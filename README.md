@@ -194,8 +194,10 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   and the tests. The best figures after two attempts: on the time base, with equivalence hints from
   the same synthesis run, the first link of the hint chain stayed open with 21,215 points
   undecided after 3,595 s, and the search without hints found no partner for its 95 register
-  copies. On the booker the proof was stopped without an answer after 37 minutes, and on the cell
-  buffer after 23 minutes. A trial outside the flow proved all three links of the time base's
+  copies. A second run of 2,666 s on a quieter machine found no relation between the registers. On
+  the cell buffer of this release the proof used its whole budget of 3,600 s without an answer, and
+  on the booker it was stopped without an answer after 37 minutes on earlier RTL and had not ended
+  on the RTL of this release when it was made. A trial outside the flow proved all three links of the time base's
   chain, but the proof checker did not accept the certificate (`make eq`, notes in
   `tools/README.rst`).
 - `cell_buffer_read_bank_backlog` fails: a backlog of short frames that all need one bank, held on
