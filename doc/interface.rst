@@ -192,8 +192,9 @@ The block places these requirements on the MACs:
 * The RX MAC may hold ``rx_tvalid`` low between beats of a frame. To meet the cut-through timing
   below it holds it low for at most one cycle among the first three beats, and for at most one
   cycle between the beat that completes the flow key and the last beat of a PTP correctionField.
-* The TX MAC holds ``tx_tready`` high whenever it is idle, takes beats at least at its line rate
-  and accepts cycles with ``tx_tvalid`` low inside a frame.
+* The TX MAC holds ``tx_tready`` high whenever it is idle. Once it has taken the first beat of a
+  frame it may hold ``tx_tready`` low inside that frame for any time, and otherwise it takes beats
+  at least at its line rate. It accepts cycles with ``tx_tvalid`` low inside a frame.
 * The block holds ``tx_tdata``, ``tx_tkeep`` and ``tx_tlast`` stable while ``tx_tvalid`` is high and
   ``tx_tready`` is low.
 
@@ -318,8 +319,9 @@ ToD rollover, load and step
 The ToD nanoseconds roll over into the seconds at 10^9, and the seconds wrap at 2^48. A load
 replaces the ToD with the ``TOD_LOAD`` registers, and a step adds the signed value
 ``TOD_STEP_NS + TOD_STEP_FRAC x 2^-32`` ns. A step crosses second boundaries in both directions.
-If the ``TIME_COMMAND`` write has its PREADY in cycle ``p``, the loaded ToD is in effect from
-cycle ``p + 4`` and the stepped ToD from cycle ``p + 5``. Neither changes LT, so a residence time
+If the ``TIME_COMMAND`` write has its PREADY in cycle ``p``, the ToD of cycle ``p + 4`` equals the
+loaded value, with its bits below 2^-32 ns zero, and the stepped ToD is in effect from cycle
+``p + 5``. Neither changes LT, so a residence time
 that spans a step is still exact and booked departures keep their LT.
 
 Snapshot and conversion
@@ -330,18 +332,21 @@ write, into the ``SNAP`` registers. A snapshot in the same write as a load or st
 before the load or step.
 
 A conversion turns the ToD ``X`` in the ``CONV_TOD`` registers into LT. The block samples LT and
-ToD of one cycle (``L`` and ``T``) and returns
+ToD of one cycle (``L`` and ``T``), each truncated to 2^-32 ns, and returns
 
     Y = L + (X - T)
 
 modulo 2^48 ns, exact at 2^-32 ns, in the ``CONV_LT`` registers. The seconds difference
-``X.sec - T.sec`` must fit a signed 32-bit number. Otherwise ``TIME_STATUS.CONVERT_ERROR`` and the
+``X.sec - T.sec`` is taken modulo 2^48 and must then fit a signed 32-bit number, so 2^48 - 3 s
+against 0 s converts as -3 s. Otherwise ``TIME_STATUS.CONVERT_ERROR`` and the
 sticky error ``CONVERT_RANGE`` are set and the result is zero. ``TIME_STATUS.CONVERT_DONE`` is set
-19 cycles after the converter takes the request. A load or step between the sample and the use of
+19 cycles after the converter takes the request, or 4 cycles after it when the seconds difference
+is out of range, together with ``CONVERT_ERROR`` and ``CONVERT_RANGE``. The converter is then free
+for the next request. A load or step between the sample and the use of
 the result moves ToD against LT, so convert base times after a step.
 
 The same converter turns the base times of window commits and PON patterns into LT, one request
-at a time. The register block, with its software conversions and window commits, and the PON
+at a time, with the same range rule. The register block, with its software conversions and window commits, and the PON
 scheduler ask through an arbiter. A requester that asks alone is served as soon as the converter is
 idle. When both ask in the same cycle, the one that was not served by the previous conversion goes
 first, and the first tie after reset goes to the register block. A request therefore waits for at
@@ -610,7 +615,8 @@ cut-through only if all of these hold:
   booking,
 * no earlier cut-through request of the same ingress is still unanswered.
 
-``PORT_CTRL.enable`` and ``PROTECTED_RESERVE`` are sampled when the frame is decided. Frames already
+``PORT_CTRL.enable`` and ``PROTECTED_RESERVE`` are sampled when the frame is decided. A frame takes
+``CLASS_TABLE`` as it stands two cycles after its lookup slot, the cycle before its descriptor. Frames already
 booked to a port that you then disable are still sent. The enable bit acts on the egress side only,
 and a disabled port still receives.
 
@@ -646,10 +652,11 @@ meets the budget also meets the decision deadline. With the reset ``CT_LATENCY``
 leaves in cycle 23 across the whole frequency word range of +-200 ppm, so the first byte leaves 23
 cycles after it arrived.
 
-The launcher follows the frame on the ingress tap. Beat ``n`` (``n`` >= 1) is presented no earlier
-than the first cycle whose LT is at least ``L + 8 x n x B'``, the due time rounded up to
-2^-24 ns, where ``L`` is LT of the cycle in which the first beat was presented and ``B'`` the
-egress scaled byte time. It is also held until the beat behind it has reached the launcher, or it
+The launcher follows the frame on the ingress tap. The first beat is due at ``L``, LT of the cycle
+in which it is presented, and beat ``n`` (``n`` >= 1) is due ``8 x B'`` after the due time of beat
+``n - 1``, with ``B'`` the egress scaled byte time as it is when beat ``n - 1`` is presented. Beat
+``n`` is presented no earlier than the first cycle whose LT is at least its due time, rounded up to
+2^-24 ns. It is also held until the beat behind it has reached the launcher, or it
 is known to end the frame. A frame with its rate bit set, from a MAC that delivers at its line
 rate, therefore leaves with every beat on its due cycle. Because each ingress port has two tap
 readers, two cut-through frames of one ingress can be in flight at once. A tap reader only presents
@@ -696,7 +703,9 @@ launch is dropped in the same way and counted in ``TAP_FAULT`` of the ingress po
 ``CT_BAD_TAIL_DROP`` if its bad tail is known by then.
 
 A cut-through frame must be at least 14 bytes long, which every frame with a complete flow key is.
-A cut-through runt with a good FCS is sent as received.
+A cut-through runt with a good FCS is sent as received. If it is a PTP event message that ends
+inside its correctionField, the correctionField bytes that are present are updated and the FCS is
+recomputed.
 
 Store-and-forward
 ~~~~~~~~~~~~~~~~~
@@ -773,8 +782,10 @@ booking ends at
     end = start + (length + overhead) x B'
 
 where ``length`` is the frame length in bytes including the FCS, ``overhead`` is
-``PORT_CTRL.overhead`` (preamble, SFD and inter-frame gap) and ``B'`` is the scaled byte time in the
-cycle in which the calendar takes the request. The end, at 2^-40 ns, becomes the new next-free
+``PORT_CTRL.overhead`` (preamble, SFD and inter-frame gap) and ``B'`` is the scaled byte time. A
+tail request is booked with ``B'`` and the overhead of the cycle after the calendar takes it. A
+header request multiplies its length by ``B'`` of the cycle in which it reaches the calendar, and
+its overhead by ``B'`` and the overhead of the cycle before. The end, at 2^-40 ns, becomes the new next-free
 time. The start written to the departure queue is truncated to 2^-24 ns. When the start is the
 next-free time, the end carries the next-free time's residue below 2^-24 ns, so no time is lost to
 rounding however long the chain.
@@ -980,8 +991,9 @@ the window table registers, which convert ``T`` to LT with the ToD and LT of one
 entry write or a commit while an earlier commit of the port is pending, and a count above the
 build's window entries, are refused with PSLVERR. The calendar reads the admin entries below the
 count one at a time, every other cycle, and answers a commit within ``2 x max(count, 1) + 2``
-cycles of its PREADY (130 cycles for a full table of the large build). Meanwhile the port's
-``WINDOW_STATUS`` bit is set. The calendar refuses the commit, the tables stay as they were and
+cycles of its PREADY (130 cycles for a full table of the large build). The port's ``WINDOW_STATUS``
+bit is set from the commit's PREADY until the answer, which can come before that bound, and after
+an accepted commit until the switch described below. The calendar refuses the commit, the tables stay as they were and
 ``COMMIT_REFUSED`` of the port and the sticky error of the same name are set, when:
 
 * the count is not zero and the cycle time is zero,
@@ -1171,8 +1183,8 @@ Reading falls short of line rate only for a backlog. When frames that all need o
 egress ports and then leave back to back on all of them, the R readers share that bank's one read
 per step, and each reads one such frame per R steps. Line rate then holds only while 2R cycles are
 at most the frame time, ``(length + 20) x 0.32 ns``. With 64-byte frames that all start in one bank,
-held on all nine egress ports of the large build and then read at once, each reader reads at 0.629
-of line rate. Five readers of the small build read such a backlog at 1.682 of line rate. The
+held on all nine egress ports of the large build and then read at once, each reader reads at no less
+than 0.629 of line rate. This figure applies to a backlog whose reads are all asked for at once. Five readers of the small build read such a backlog at 1.682 of line rate. The
 calendar does not reserve read slots, so it accepts such bookings, and frames that are read late
 launch late and are counted in ``LATE_LAUNCH``.
 
@@ -1348,13 +1360,14 @@ APB behavior
 The slave starts a transfer when PSEL is high and it is idle. It captures the address, data,
 direction and strobes, decodes them in the next cycle and executes the access in the cycle after.
 PREADY is then high for one cycle. A register access therefore has two wait states, and a counter
-read five. The slave takes the next transfer in the cycle after PREADY. Address bits 1:0 and PPROT
+read, of a LO or a HI word, five. Every register read shows the register as it stood in the cycle
+before its PREADY, and a counter read shows the counter as it stood three cycles before it. The slave takes the next transfer in the cycle after PREADY. Address bits 1:0 and PPROT
 are ignored.
 
 A commit that its unit cannot take yet holds the execute stage, and PREADY with it, until the unit
 can. This adds wait states to three writes:
 
-* ``FLOW_COMMIT``, until eight cycles have passed since the previous flow write,
+* ``FLOW_COMMIT``, until eight cycles have passed since the previous ``FLOW_COMMIT``,
 * ``PON_COMMIT``, until the PON scheduler is ready,
 * ``WINDOW_COMMIT``, while its base time is converted.
 
@@ -1367,11 +1380,14 @@ command or W1C bit acts only when its byte strobe is high.
 PSLVERR is set, nothing is written and the read data is zero for:
 
 * an address that no register uses, including the blocks and counters of absent ports and counter
-  indices 24 to 31,
+  indices 25 to 31,
 * an address in the window range (0x4000 to 0x7FFF) or the PON range (0x8000 to 0x8FFF) that no
   register uses,
 * a write to a read-only register,
 * a write of a value that the units cannot take, as listed with each register.
+
+``TOD_LOAD_NS``, ``CONV_TOD_NS``, ``WINDOW_BASE_NS`` and ``PON_BASE_NS`` are judged on the whole
+written word, bits 31:30 included, so any value of 10^9 or more is refused.
 
 Every PSLVERR also sets the sticky error ``APB``. Write-only registers read as zero without error.
 A transfer in progress when reset is asserted is dropped.
@@ -1624,8 +1640,8 @@ once. Both registers read the active increment. These writes are refused with PS
 
 Convert clears ``TIME_STATUS`` bits 2 and 3 and starts a conversion. Update busy is set in cycle
 ``c`` if a write of ``TIME_INCR_NS`` or ``TIME_FREQ`` had its PREADY in cycles ``c - 10`` to ``c``,
-or if a byte time pass starts or runs in cycle ``c``. A read of ``TIME_STATUS`` shows the cycle
-before its PREADY, so a read that returns update busy clear follows every earlier write's change.
+or if a byte time pass starts or runs in cycle ``c``. A read that returns update busy clear
+therefore follows every earlier write's change.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -1751,7 +1767,7 @@ Window table registers
      - ``WINDOW_PORT``
      - RW
      - 0
-     - port of the entry writes and the commit
+     - [31:0] port of the entry writes and the commit, compared whole with ``N``
    * - 0x4004
      - ``WINDOW_INDEX``
      - RW
@@ -1786,7 +1802,7 @@ Window table registers
      - ``WINDOW_COUNT``
      - RW
      - 0
-     - entry count, up to the build's window entries
+     - [31:0] entry count, compared whole with the build's window entries
    * - 0x4028
      - ``WINDOW_BASE_FRAC``
      - RW
@@ -2121,8 +2137,8 @@ A 48-bit counter reads zero in HI bits 31:16. Reading a LO word returns bits 31:
 register. Read LO and then HI of the same counter to get a consistent value, even while the
 counter runs.
 
-A read returns the counter as it stood three cycles before its PREADY, with every carry resolved,
-so a read never shows a half-carried value. An event is counted two cycles after the unit reports
+Every carry is resolved by the cycle that a read shows, so a read never shows a half-carried
+value. An event is counted two cycles after the unit reports
 it. A frame's ``RX_FRAMES`` and ``RX_BYTES`` are reported in the cycle after its last beat is
 accepted, and its ``TX_FRAMES``, ``TX_BYTES`` and ``STOMP`` in the cycle after the MAC takes its
 last beat. A counter read whose PREADY comes five or more cycles after that report includes the

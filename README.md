@@ -134,7 +134,9 @@ targets are the requirements' figures.
 | Routed netlist equal to the synthesized one, and synthesized netlist equal to the RTL | proved | routed = synthesized proved for all eleven units; synthesized = RTL proved for eight, no answer for the time base, the booker and the cell buffer | `make eq` |
 | Synthesized small build (839,371 cells) in the simulator with the ASAP7 cell models | one top-level test passes, every control output known after a reset from X | `small_sf_pair` passes (checked by its scoreboard and check script, 275 s), every control output known in each of 1,000 cycles from the first cycle after reset, on the netlist and on the RTL; an unreset register planted in a copy is caught | `make gatesim` |
 
-The synthesis figures are synthesis's own estimate of the layout. Each unit of the large build,
+The synthesis figures are synthesis's own estimate of the layout. The constraints set no clock
+uncertainty, so every slack below is taken against the bare period and none of it is a margin for
+clock jitter. Each unit of the large build,
 synthesized alone under the same constraints, gives these figures. The rows of the cell buffer,
 the booker, the launcher, the mode selector and RX admission were measured on the RTL of this
 release, and the other rows on the same RTL in earlier runs.
@@ -161,7 +163,8 @@ Layout takes the formal build (one Ethernet port and the PON port, 16 cells, fou
 unit, because its whole top has some 427,000 cells after synthesis, more than one layout run takes
 in a few minutes. Each unit of `hfg_top` is placed and routed alone from the same `syn/config.mk`
 and `syn/constraints.sdc`, and `syn/check_layout.py` reads the reports. At this size the booker's
-queues and the cell buffer's banks are RAM macros. Slacks are in ps, at 425 MHz.
+queues and the cell buffer's banks are RAM macros. Slacks are in ps, at 425 MHz, and as in
+synthesis no clock uncertainty is set, so a small slack is no margin for jitter.
 
 | Unit | Cells | Macros | Util. | WC setup | WC hold | BC setup | BC hold | Routed = synthesized | Synthesized = RTL |
 |---|---|---|---|---|---|---|---|---|---|
@@ -230,8 +233,8 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   last 134 ms, and raise a port's byte time only while nothing is booked on it. The block does not
   check either rule.
 - A header booking made in the cycle in which the scaled byte times switch takes its overhead from
-  the old byte time and its length from the new one. It is never too short, but the specification
-  does not state it, so the testbench bounds such bookings instead of predicting them.
+  the old byte time and its length from the new one, as the specification states under Booking
+  rules. The testbench bounds such bookings instead of predicting them.
 - After a long TX stall the frames booked right after it meet a MAC that is still sending the held
   frames, and are launched late (counted in `LATE_LAUNCH`) until the backlog has drained, because
   the booker does not see launches. `top_tx_stall` shows it on the stalled port only.
