@@ -103,6 +103,7 @@ module hfg_regs
   logic                                            value_error;
   logic                                            access_error;
   logic                                            write_enable;
+  logic                                            stage_write;
   logic                                            command_active;
   logic                                            respond;
 
@@ -308,6 +309,10 @@ module hfg_regs
   assign hold = flow_hold || pon_access_hold || window_access_hold;
   assign execute_done = execute_active && !hold;
   assign write_enable = decode_valid_q && request_write_q && !access_error;
+
+  // No value of a held word is refused, so its write skips the value checks and their fanout
+  assign stage_write = decode_valid_q && request_write_q && !decode_q.error;
+
   assign counter_read = execute_done && (decode_q.id == REG_COUNTER) && !decode_q.error;
   assign respond = (execute_done && !counter_read) || (counter_wait_q && stats_regs_read_valid);
 
@@ -416,7 +421,9 @@ module hfg_regs
       .access_id                (decode_q.id),
       .access_transfer_write    (request_write_q),
       .access_write             (write_enable),
+      .access_stage_write       (stage_write),
       .access_value             (write_value),
+      .access_mask              (byte_mask),
       .access_bits              (write_bits),
       .time_access_data         (time_access_data),
       .time_access_error        (time_access_error),
@@ -504,13 +511,16 @@ module hfg_regs
     end else begin
       byte_time_write_q <= '0;
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        // Merge the strobed bytes into the held word, which the read does not show
+        if (stage_write && port_selected[port] && decode_q.id == REG_PORT_BYTE_TIME_LO) begin
+          byte_time_shadow_q[port] <= (byte_time_shadow_q[port] & ~byte_mask) | write_bits;
+        end
         if (write_enable && port_selected[port]) begin
           case (decode_q.id)
             REG_PORT_CTRL: begin
               port_enable_q[port]   <= write_value[PORT_CTRL_ENABLE_BIT];
               port_overhead_q[port] <= write_value[PORT_CTRL_OVERHEAD_LSB+:OVERHEAD_W];
             end
-            REG_PORT_BYTE_TIME_LO: byte_time_shadow_q[port] <= write_value;
             REG_PORT_BYTE_TIME_HI: begin
               port_byte_time_q[port] <= {
                 write_value[BYTE_TIME_W-APB_DATA_W-1:0], byte_time_shadow_q[port]

@@ -9,7 +9,9 @@ module hfg_regs_time
     input  reg_e       access_id,
     input  logic       access_transfer_write,
     input  logic       access_write,
+    input  logic       access_stage_write,
     input  word_t      access_value,
+    input  word_t      access_mask,
     input  word_t      access_bits,
     output word_t      time_access_data,
     output logic       time_access_error,
@@ -136,9 +138,12 @@ module hfg_regs_time
       freq_write_q     <= access_write && access_id == REG_TIME_FREQ;
       tod_load_pulse_q <= command_write && access_bits[TIME_COMMAND_LOAD_BIT];
       tod_step_pulse_q <= command_write && access_bits[TIME_COMMAND_STEP_BIT];
+      // Merge the strobed bytes into the held fraction, which the read does not show
+      if (access_stage_write && access_id == REG_TIME_INCR_FRAC) begin
+        incr_frac_shadow_q <= (incr_frac_shadow_q & ~access_mask) | access_bits;
+      end
       if (access_write) begin
         case (access_id)
-          REG_TIME_INCR_FRAC: incr_frac_shadow_q <= access_value;
           REG_TIME_INCR_NS:
           incr_q <= '{ns: access_value[INCR_NS_W-1:0], frac: incr_frac_shadow_q};
           REG_TIME_FREQ: freq_q <= access_value;

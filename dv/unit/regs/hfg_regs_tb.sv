@@ -175,6 +175,8 @@ module hfg_regs_tb;
   bit tod_monitor_valid = 1'b0;
   lt_t previous_lt;
   tod_t previous_tod;
+  wide_t previous_fine_lt;
+  logic [7:0] tod_hidden_offset;
   flow_t commit_index[$];
   flow_entry_t commit_entry[$];
   longint unsigned counter_model[NUM_PORTS][NUM_PORT_COUNTERS];
@@ -415,26 +417,34 @@ module hfg_regs_tb;
     return scaled;
   endfunction
 
-  // Record time every cycle and follow the ToD against LT
+  // Record time every cycle and follow the ToD against LT. Both add the same increment at
+  // 2^-40 ns, but a load clears the ToD bits below 2^-32 ns, so the ToD advance is taken from
+  // its own hidden bits, which trail those of the LT model by a fixed offset after a load.
   always @(negedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
       tod_monitor_valid <= 1'b0;
+      tod_hidden_offset <= '0;
     end else begin
       ring_lt[cycle%RING_DEPTH]  <= time_lt;
       ring_tod[cycle%RING_DEPTH] <= time_tod;
       if (tod_monitor_valid) begin
         wide_t lt_delta;
         wide_t tod_delta;
+        wide_t tod_hidden;
+        wide_t expected_delta;
         lt_delta  = lt_linear(time_lt) - lt_linear(previous_lt);
         tod_delta = tod_linear(time_tod) - tod_linear(previous_tod);
         if (tod_delta < -(TOD_SPAN >>> 1)) tod_delta += TOD_SPAN;
         if (tod_delta > (TOD_SPAN >>> 1)) tod_delta -= TOD_SPAN;
-        if (tod_delta != lt_delta) begin
+        tod_hidden = wide_t'(8'(previous_fine_lt[7:0] - tod_hidden_offset));
+        expected_delta = (tod_hidden + model_fine_lt - previous_fine_lt) >>> 8;
+        if (tod_delta != expected_delta) begin
           if (jumps.size() == 0) begin
             check(0, $sformatf(
-                  "unexpected ToD change %0d against LT %0d (%h to %h)",
+                  "unexpected ToD change %0d, expected %0d with LT %0d (%h to %h)",
                   tod_delta,
+                  expected_delta,
                   lt_delta,
                   previous_tod,
                   time_tod
@@ -455,9 +465,10 @@ module hfg_regs_tb;
             if (jump.kind == JUMP_LOAD) begin
               check(time_tod == jump.load, $sformatf(
                     "ToD after load %h, expected %h", time_tod, jump.load));
+              tod_hidden_offset <= model_fine_lt[7:0];
             end else begin
-              check(tod_delta - lt_delta == jump.step, $sformatf(
-                    "ToD step %0d, expected %0d", tod_delta - lt_delta, jump.step));
+              check(tod_delta - expected_delta == jump.step, $sformatf(
+                    "ToD step %0d, expected %0d", tod_delta - expected_delta, jump.step));
             end
           end
         end
@@ -465,6 +476,7 @@ module hfg_regs_tb;
       tod_monitor_valid <= 1'b1;
       previous_lt       <= time_lt;
       previous_tod      <= time_tod;
+      previous_fine_lt  <= model_fine_lt;
     end
   end
 
@@ -507,7 +519,7 @@ module hfg_regs_tb;
     longint unsigned ready;
     ready = posedges;
     if (address == header("TIME_INCR_FRAC")) begin
-      written_incr_frac = merge_strobes(written_nominal.frac, data, strb);
+      written_incr_frac = merge_strobes(written_incr_frac, data, strb);
     end else if (address == header("TIME_INCR_NS")) begin
       written_nominal.ns   = 4'(merge_strobes(word_t'(written_nominal.ns), data, strb));
       written_nominal.frac = written_incr_frac;
@@ -523,7 +535,7 @@ module hfg_regs_tb;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (address == port_address("PORT_BYTE_TIME_LO", port)) begin
-          written_byte_low[port] = merge_strobes(written_byte_time[port][31:0], data, strb);
+          written_byte_low[port] = merge_strobes(written_byte_low[port], data, strb);
         end else if (address == port_address("PORT_BYTE_TIME_HI", port)) begin
           written_byte_time[port] = {
             8'(merge_strobes(word_t'(written_byte_time[port][39:32]), data, strb)),
@@ -2851,12 +2863,176 @@ module hfg_regs_tb;
     apb_penable = 1'b0;
   endtask
 
+  // The byte times of every port at their reset value
+  function automatic void default_byte_times(output byte_time_t byte_times[NUM_PORTS]);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      byte_times[port] =
+          40'(header("PORT_BYTE_TIME_HI_RESET") << 32 | header("PORT_BYTE_TIME_LO_RESET"));
+    end
+  endfunction
+
+  // Stage the held increment fraction and byte time words one lane at a time, as a driver on a
+  // narrow bus does. Runs with both held words at their reset values.
+  task automatic test_byte_lanes();
+    incr_t            nominal;
+    word_t            staged;
+    word_t            lanes       [        3];
+    logic       [3:0] strobes     [        3];
+    word_t            byte_lanes  [        2];
+    logic       [3:0] byte_strobes[        2];
+    byte_time_t       byte_times  [NUM_PORTS];
+    byte_time_t       expected;
+    int               port;
+    $display("[regs] byte lanes: strobed writes merge into the held increment and byte time");
+    default_byte_times(byte_times);
+
+    // Increment fraction, three lanes, then the ns word takes the pair
+    lanes   = '{32'h0000_005D, 32'h0000_5C00, 32'h005B_0000};
+    strobes = '{4'b0001, 4'b0010, 4'b0100};
+    staged  = 32'(header("TIME_INCR_FRAC_RESET"));
+    foreach (lanes[index]) begin
+      apb_write(header("TIME_INCR_FRAC"), lanes[index], 0, strobes[index]);
+      staged = merge_strobes(staged, lanes[index], strobes[index]);
+    end
+    expect_read(header("TIME_INCR_FRAC"), 32'(header("TIME_INCR_FRAC_RESET")),
+                "active fraction while a strobed fraction is held");
+    apb_write(header("TIME_INCR_NS"), 32'd2);
+    nominal = '{ns: 4'd2, frac: staged};
+    $display("[regs] byte lanes: increment %0d ns + %h, staged in three lanes", nominal.ns,
+             nominal.frac);
+    expect_read(header("TIME_INCR_FRAC"), nominal.frac, "fraction staged in byte lanes");
+    expect_read(header("TIME_INCR_NS"), 32'd2, "ns after a strobed fraction");
+    check(regs_time_incr == nominal, $sformatf(
+          "increment to the time base %h, expected %h", regs_time_incr, nominal));
+
+    // Byte time of the first and the last port, two lanes each, then the high word
+    for (int round = 0; round < 2; round++) begin
+      if (round == 0) begin
+        port         = 0;
+        byte_lanes   = '{32'h0000_0000, 32'h0086_0000};
+        byte_strobes = '{4'b0001, 4'b0100};
+      end else begin
+        port         = NUM_PORTS - 1;
+        byte_lanes   = '{32'h0000_3400, 32'h1200_0000};
+        byte_strobes = '{4'b0010, 4'b1000};
+      end
+      staged = byte_times[port][31:0];
+      foreach (byte_lanes[index]) begin
+        apb_write(port_address("PORT_BYTE_TIME_LO", port), byte_lanes[index], 0,
+                  byte_strobes[index]);
+        staged = merge_strobes(staged, byte_lanes[index], byte_strobes[index]);
+      end
+      expect_read(port_address("PORT_BYTE_TIME_LO", port), byte_times[port][31:0], $sformatf(
+                  "port %0d active byte time while a strobed word is held", port));
+      apb_write(port_address("PORT_BYTE_TIME_HI", port), word_t'(byte_times[port][39:32]));
+      expected = {byte_times[port][39:32], staged};
+      byte_times[port] = expected;
+      expect_read(port_address("PORT_BYTE_TIME_LO", port), expected[31:0], $sformatf(
+                  "port %0d byte time staged in byte lanes", port));
+      expect_read(port_address("PORT_BYTE_TIME_HI", port), word_t'(expected[39:32]), $sformatf(
+                  "port %0d byte time high word", port));
+      check(regs_config.port[port].byte_time == expected, $sformatf(
+            "port %0d byte time in the configuration %h, expected %h",
+            port,
+            regs_config.port[port].byte_time,
+            expected
+            ));
+    end
+
+    // Increment, scaled byte times and LT rate in force
+    wait_status(word_t'(header("TIME_STATUS_UPDATE_BUSY")), 1'b0, "update done");
+    check_rate(nominal, '0, byte_times, 2000);
+
+    // Back to the defaults
+    default_byte_times(byte_times);
+    nominal = '{ns: 4'(header("TIME_INCR_NS_RESET")), frac: 32'(header("TIME_INCR_FRAC_RESET"))};
+    apb_write(header("TIME_INCR_FRAC"), nominal.frac);
+    apb_write(header("TIME_INCR_NS"), word_t'(nominal.ns));
+    set_byte_time(0, byte_times[0]);
+    set_byte_time(NUM_PORTS - 1, byte_times[NUM_PORTS-1]);
+    wait_status(word_t'(header("TIME_STATUS_UPDATE_BUSY")), 1'b0, "update done");
+    check_rate(nominal, '0, byte_times, 500);
+  endtask
+
+  // The largest nominal increment, with the smallest frequency word above zero and then
+  // saturated. LT then carries into 2^36 (16 ns) at 2^-32 ns in some cycles.
+  task automatic test_incr_limit();
+    incr_t      nominal;
+    byte_time_t byte_times[NUM_PORTS];
+    word_t      low;
+    word_t      high;
+    wide_t      increment;
+    $display("[regs] increment limit: LT under the largest increments");
+    default_byte_times(byte_times);
+    nominal = '{ns: 4'd15, frac: 32'hFFFF_FFFF};
+    apb_write(header("TIME_INCR_FRAC"), nominal.frac);
+    apb_write(header("TIME_INCR_NS"), word_t'(nominal.ns));
+    set_freq(32'sd1);
+    check_rate(nominal, 32'sd1, byte_times, 3000);
+
+    // Saturated at 2^44 - 1, which the exact rate no longer follows, so only the monitor checks LT
+    set_freq(32'sh7FFF_FFFF);
+    increment = model_incr(nominal, 32'sh7FFF_FFFF);
+    apb_read(header("TIME_INCR_EFF_LO"), low);
+    apb_read(header("TIME_INCR_EFF_HI"), high);
+    check({high, low} == 64'(increment) && increment == (wide_t'(1) <<< 44) - 1, $sformatf(
+          "saturated effective increment %h, model %h", {high, low}, increment));
+    wait_cycles(1000);
+    $display("[regs] increment limit: %0d cycles at the saturated increment", 1000);
+
+    // Back to the defaults
+    nominal = '{ns: 4'(header("TIME_INCR_NS_RESET")), frac: 32'(header("TIME_INCR_FRAC_RESET"))};
+    apb_write(header("TIME_INCR_FRAC"), nominal.frac);
+    apb_write(header("TIME_INCR_NS"), word_t'(nominal.ns));
+    set_freq('0);
+    check_rate(nominal, '0, byte_times, 500);
+  endtask
+
+  // Load the ToD while the frequency word trims the increment below 2^-32 ns. The load clears
+  // the ToD bits below 2^-32 ns and LT keeps its own, so the two advances differ by one LSB in
+  // some cycles from then on.
+  task automatic test_tod_load_trimmed();
+    lt_t  lt;
+    tod_t tod;
+    tod_t value;
+    $display("[regs] ToD load at +200 ppm: ToD and LT advances apart by the truncation only");
+    set_freq(32'sd219902326);
+    wait_cycles(100);
+    for (int round = 0; round < 3; round++) begin
+      value = '{sec: 48'h0000_0000_5000 + round, ns: 30'(round * 333_333_333), frac: 32'h0};
+      tod_load(value);
+      wait_cycles(300);
+      snapshot(lt, tod);
+      tod_step(round - 1, 32'h8000_0001);
+      wait_cycles(50 + round);
+    end
+
+    // A load with the frequency word back at zero, where both advance exactly alike again
+    set_freq('0);
+    tod_load('{sec: 48'h0000_0000_6000, ns: 30'd0, frac: 32'h0});
+    wait_cycles(300);
+    snapshot(lt, tod);
+    check(jumps.size() == 0, "all ToD changes landed");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Sequence
+
+  task automatic finish_run();
+    wait_cycles(10);
+    if (errors == 0) begin
+      $display("[regs] all checks passed after %0d cycles", cycle);
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  endtask
 
   initial begin
     register_t model    [$];
     bit        long_run;
+    string     only;
     // Give reset a falling edge whatever the start value
     rst_n = 1'b1;
     #(CLOCK_PERIOD / 8.0);
@@ -2873,8 +3049,19 @@ module hfg_regs_tb;
     wait_cycles(2);
 
     build_model(model);
+    if ($value$plusargs("TEST=%s", only)) begin
+      $display("[regs] only test %s", only);
+      case (only)
+        "byte_lanes": test_byte_lanes();
+        "incr_limit": test_incr_limit();
+        "tod_load_trimmed": test_tod_load_trimmed();
+        default: check(0, $sformatf("no test named %s", only));
+      endcase
+      finish_run();
+    end
     test_header_map();
     test_reset_values(model);
+    test_byte_lanes();
     test_wait_states();
     test_access(model);
     test_unmapped();
@@ -2889,17 +3076,11 @@ module hfg_regs_tb;
     test_windows();
     test_interrupt();
     test_counters(long_run);
+    test_incr_limit();
+    test_tod_load_trimmed();
     test_reset_in_traffic(model);
     test_arbiter(1'b1);
-
-    wait_cycles(10);
-    if (errors == 0) begin
-      $display("[regs] all checks passed after %0d cycles", cycle);
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule
