@@ -41,22 +41,27 @@ module hfg_time_base_checker
 
   localparam linear_t TOD_SPAN = (linear_t'(1) << (TOD_SEC_W + FRAC_W)) * linear_t'(NS_PER_SECOND);
 
-  // No increment reaches 2^INCR_NS_W ns
-  localparam lt_t INCR_LIMIT = lt_t'(1) << (FRAC_W + INCR_NS_W);
+  // The largest increment is 2^44 - 1 at 2^-40 ns. With the carry out of the bits below 2^-32 ns
+  // a truncated LT advance reaches 2^36 (16 ns) at 2^-32 ns.
+  localparam lt_t LT_ADVANCE_LIMIT = lt_t'({FINE_INCR_W{1'b1}} >> HIDDEN_W) + 1'b1;
 
-  logic       [FINE_LT_W-1:0] reference_q;
-  logic       [          2:0] running_q;
-  fine_incr_t [          1:0] incr_previous_q;
-  logic                       regs_waiting_q;
-  logic                       pon_waiting_q;
-  logic                       pon_first_q;
-  logic                       regs_accept;
-  logic                       pon_accept;
-  lt_t                        lt_previous_q;
-  tod_t                       tod_previous_q;
-  logic       [          3:0] change_history_q;
-  linear_t                    lt_delta;
-  linear_t                    tod_delta;
+  logic       [FINE_LT_W-1:0]               reference_q;
+  logic       [          2:0]               running_q;
+  fine_incr_t [          1:0]               incr_previous_q;
+  logic                                     regs_waiting_q;
+  logic                                     pon_waiting_q;
+  logic                                     pon_first_q;
+  logic                                     regs_accept;
+  logic                                     pon_accept;
+  lt_t                                      lt_previous_q;
+  tod_t                                     tod_previous_q;
+  logic       [          3:0]               change_history_q;
+  logic       [          2:0]               load_history_q;
+  logic       [    SETUP-1:0][HIDDEN_W-1:0] lt_hidden_q;
+  logic       [ HIDDEN_W-1:0]               hidden_offset_q;
+  linear_t                                  tod_follow_limit;
+  linear_t                                  lt_delta;
+  linear_t                                  tod_delta;
 
   // ToD as a linear count at 2^-32 ns
   function automatic linear_t tod_linear(tod_t tod);
@@ -88,7 +93,7 @@ module hfg_time_base_checker
     end
   end
 
-  // LT never steps and advances by less than the largest increment
+  // LT never steps and advances by at most the largest increment
   a_lt_next :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running_q != '0 |-> time_lt == $past(
       time_lt_next
@@ -97,7 +102,7 @@ module hfg_time_base_checker
   a_lt_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (time_lt_next - time_lt) != '0 &&
-                   (time_lt_next - time_lt) < INCR_LIMIT);
+                   (time_lt_next - time_lt) <= LT_ADVANCE_LIMIT);
 
   a_setup_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -133,12 +138,34 @@ module hfg_time_base_checker
       lt_previous_q    <= '0;
       tod_previous_q   <= '0;
       change_history_q <= '1;
+      load_history_q   <= '0;
     end else begin
       lt_previous_q    <= time_lt;
       tod_previous_q   <= time_tod;
       change_history_q <= {change_history_q[2:0], load_arm_q || step_arm_q};
+      load_history_q   <= {load_history_q[1:0], load_arm_q};
     end
   end
+
+  // Follow the bits below 2^-32 ns. Both counters add the same increment, and a loaded ToD starts
+  // with these bits clear three cycles after its arm, while LT keeps its own. A step leaves them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < SETUP; stage++) begin
+        lt_hidden_q[stage] <= HIDDEN_W'(fine_lt_after(SETUP - 1 - stage));
+      end
+      hidden_offset_q <= '0;
+    end else begin
+      lt_hidden_q <= {lt_hidden_q[SETUP-2:0], reference_q[HIDDEN_W-1:0]};
+      if (load_history_q[2]) begin
+        hidden_offset_q <= lt_hidden_q[SETUP-1];
+      end
+    end
+  end
+
+  // Equal advances while the ToD's bits below 2^-32 ns match those of LT, and one LSB apart at
+  // most while they differ
+  assign tod_follow_limit = linear_t'(hidden_offset_q != '0);
 
   assign lt_delta = linear_t'(lt_t'(time_lt - lt_previous_q));
   // Seconds wrap at 2^48
@@ -152,7 +179,9 @@ module hfg_time_base_checker
 
   a_tod_follows_lt :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   change_history_q == '0 && !load_arm_q && !step_arm_q |-> tod_delta == lt_delta);
+                   change_history_q == '0 && !load_arm_q && !step_arm_q |->
+                   tod_delta + tod_follow_limit >= lt_delta &&
+                   tod_delta <= lt_delta + tod_follow_limit);
 
   // Conversion requests: one outstanding in all, each answer to the requester that asked
   assign regs_accept = regs_time_convert_valid && time_regs_convert_ready;
