@@ -51,7 +51,8 @@ module hfg_cell_buffer_staging_checker
   frame_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start |-> !slot_valid[rx_slot] || (writer_staging_emit && emit_slot == rx_slot))
-  else $error("more than %0d frames in flight on one ingress", FRAME_SLOTS);
+  else
+    $error("more than %0d frames between first beat and tail record on one ingress", FRAME_SLOTS);
 
   record_of_known_frame :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -2,9 +2,9 @@
 module hfg_classifier_admit_checker
   import hfg_pkg::*;
 #(
-    parameter int unsigned FRAME_LIMIT      = 8,
-    parameter int unsigned HOLD_CYCLES      = 80,
-    parameter bit          CONTEXT_DEADLINE = 1'b1
+    parameter int unsigned FRAME_LIMIT = 8,
+    parameter int unsigned HOLD_CYCLES = 80,
+    parameter int unsigned LATE_CYCLES = HOLD_CYCLES - 1
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -12,6 +12,7 @@ module hfg_classifier_admit_checker
     input logic [NUM_PORTS-1:0] rx_admit_last,
     input logic [NUM_PORTS-1:0] class_admit_runt,
     input logic [NUM_PORTS-1:0] mode_admit_context_free,
+    input logic [NUM_PORTS-1:0] admit_credit,
     input logic [NUM_PORTS-1:0] admit_core_valid,
     input logic [NUM_PORTS-1:0] admit_class_drop
 );
@@ -22,16 +23,17 @@ module hfg_classifier_admit_checker
     if (rst_n === 1'b0) reset_seen <= 1'b1;
   end
 
-  // Frames in flight per port, from the RX beats, the runt pulses and the freed contexts
+  // Frames in flight per port by the last-cycle table, and credits whose context is still held
   longint                 cycle_q;
-  longint                 due_q         [NUM_PORTS] [$];
-  int                     open_q        [NUM_PORTS];
-  int                     waiting_q     [NUM_PORTS];
-  int                     flight_q      [NUM_PORTS];
-  int                     tail_total_q  [NUM_PORTS];
-  int                     due_total_q   [NUM_PORTS];
-  int                     freed_total_q [NUM_PORTS];
-  int                     credit_total_q[NUM_PORTS];
+  longint                 due_q        [NUM_PORTS] [$];
+  longint                 held_q       [NUM_PORTS] [$];
+  int                     early_q      [NUM_PORTS];
+  int                     open_q       [NUM_PORTS];
+  int                     waiting_q    [NUM_PORTS];
+  int                     flight_q     [NUM_PORTS];
+  int                     tail_total_q [NUM_PORTS];
+  int                     freed_total_q[NUM_PORTS];
+  longint                 late_worst_q [NUM_PORTS];
   logic   [NUM_PORTS-1:0] in_frame_q;
   logic   [NUM_PORTS-1:0] admitted_q;
   logic   [NUM_PORTS-1:0] refused_q;
@@ -46,24 +48,23 @@ module hfg_classifier_admit_checker
       ended_q    <= '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         due_q[port].delete();
-        open_q[port]         <= 0;
-        waiting_q[port]      <= 0;
-        flight_q[port]       <= 0;
-        tail_total_q[port]   <= 0;
-        due_total_q[port]    <= 0;
-        freed_total_q[port]  <= 0;
-        credit_total_q[port] <= 0;
+        held_q[port].delete();
+        early_q[port]       <= 0;
+        open_q[port]        <= 0;
+        waiting_q[port]     <= 0;
+        flight_q[port]      <= 0;
+        tail_total_q[port]  <= 0;
+        freed_total_q[port] <= 0;
       end
     end else begin
       cycle_q <= cycle_q + 1;
       for (int port = 0; port < NUM_PORTS; port++) begin
         logic first;
         logic tail;
-        logic credit;
-        int   due_now;
+        int   credits;
+        int   early;
         int   freed_now;
         int   open_now;
-        int   waiting_now;
         first = rx_admit_valid[port] && !in_frame_q[port];
         tail  = ended_q[port] && !class_admit_runt[port];
         refused_q[port] <= first && !admit_core_valid[port];
@@ -73,32 +74,62 @@ module hfg_classifier_admit_checker
           if (first) admitted_q[port] <= admit_core_valid[port];
         end
 
-        // A frame that ended last cycle leaves now if it is a runt, else waits for its credit
+        // Hold each frame with a key until cycle L + H - 1, whatever its context does
         if (tail) due_q[port].push_back(cycle_q + longint'(HOLD_CYCLES) - 2);
-        due_now = due_total_q[port];
+        credits = 0;
+        early   = early_q[port];
         while (due_q[port].size() > 0 && due_q[port][0] <= cycle_q) begin
           void'(due_q[port].pop_front());
-          due_now++;
+          credits++;
+          if (early > 0) early--;
+          else held_q[port].push_back(cycle_q);
         end
-        freed_now = freed_total_q[port] + int'(mode_admit_context_free[port]);
 
-        // Return one credit per cycle once both the hold and the context allow it
-        credit = credit_total_q[port] < due_now && credit_total_q[port] < freed_now;
-        if (CONTEXT_DEADLINE && reset_seen && due_now > freed_now) begin
-          $error("port %0d frame context freed after its admission credit was due", port);
+        if (reset_seen) begin
+          a_credit_at_hold_end :
+          assert (int'(admit_credit[port]) == credits)
+          else
+            $error(
+                "port %0d returns %0d credits where the hold ends for %0d frames",
+                port,
+                admit_credit[port],
+                credits
+            );
         end
+
+        // Pair each freed context with the oldest credit, both in frame order
+        if (mode_admit_context_free[port]) begin
+          if (held_q[port].size() > 0) begin
+            longint late;
+            late = cycle_q - held_q[port].pop_front();
+            if (late > late_worst_q[port]) late_worst_q[port] <= late;
+          end else begin
+            early++;
+          end
+        end
+        early_q[port] <= early;
+
+        // Flag a context still held past the bound once, then forget it
+        if (reset_seen && held_q[port].size() > 0) begin
+          a_context_bound :
+          assert (held_q[port][0] + longint'(LATE_CYCLES) >= cycle_q)
+          else begin
+            $error("port %0d frame context held more than %0d cycles after its credit", port,
+                   LATE_CYCLES);
+            void'(held_q[port].pop_front());
+          end
+        end
+
+        freed_now = freed_total_q[port] + int'(mode_admit_context_free[port]);
         if (reset_seen && freed_now > tail_total_q[port] + int'(tail)) begin
           $error("port %0d frees a context of no ended frame", port);
         end
 
         open_now = open_q[port] + int'(first && admit_core_valid[port]) - int'(ended_q[port]);
-        waiting_now = waiting_q[port] + int'(tail) - int'(credit);
         open_q[port] <= open_now;
-        waiting_q[port] <= waiting_now;
-        flight_q[port] <= open_now + waiting_now;
-        due_total_q[port] <= due_now;
+        waiting_q[port] <= waiting_q[port] + int'(tail) - credits;
+        flight_q[port] <= open_now + waiting_q[port] + int'(tail) - credits;
         freed_total_q[port] <= freed_now;
-        credit_total_q[port] <= credit_total_q[port] + int'(credit);
         tail_total_q[port] <= tail_total_q[port] + int'(tail);
       end
     end
@@ -135,5 +166,16 @@ module hfg_classifier_admit_checker
       {admit_core_valid, admit_class_drop}
   ))
   else $error("unknown admission output");
+
+  // Report the latest context seen after its credit
+  final begin
+    longint worst;
+    worst = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (late_worst_q[port] > worst) worst = late_worst_q[port];
+    end
+    $display("admission: latest context freed %0d cycles after its credit, bound %0d", worst,
+             LATE_CYCLES);
+  end
 
 endmodule

@@ -40,8 +40,8 @@ module hfg_cell_buffer
     output buffer_event_t    [NUM_PORTS-1:0] buffer_stats_event
 );
 
-  // Admission keeps at most eight frames of a port between first beat and tail record
-  localparam int unsigned FRAME_SLOTS = 8;
+  // Eight frames in flight and eight that left flight before their tail record
+  localparam int unsigned FRAME_SLOTS = 16;
   localparam int unsigned CELLS_W = 7;
   localparam int unsigned WALK_SLOTS = 4;
   localparam int unsigned WALK_TAG_W = $clog2(WALK_SLOTS);

@@ -3,12 +3,12 @@ package hfg_classifier_pkg;
 
   import hfg_pkg::*;
 
-  // Frames of one ingress port admitted between first beat and tail outcome
+  // Frames of one ingress port in flight
   localparam int unsigned ADMIT_FRAMES = 8;
 
-  // A frame with a complete key stops counting this many cycles after its last beat. The value
-  // covers a frame behind seven others in the lookup slots of its port, then the decision and
-  // the tail, so that the credit never has to wait for the frame context.
+  // A frame with a complete key stops counting this many cycles after its last beat, whatever the
+  // buffer does. The value covers a frame behind seven others in the lookup slots of its port,
+  // so the descriptor always comes while the frame is in flight.
   localparam int unsigned ADMIT_HOLD_CYCLES = 8 * NUM_PORTS + 8;
 
   // Header records held per port

@@ -13,7 +13,10 @@ module hfg_rx_admit
     input  logic [NUM_PORTS-1:0] rx_admit_last,
     input  logic [NUM_PORTS-1:0] rx_admit_fcs_error,
     input  logic [NUM_PORTS-1:0] class_admit_runt,
+    // Only the checker reads the freed contexts, to bound how long a frame holds one
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NUM_PORTS-1:0] mode_admit_context_free,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [NUM_PORTS-1:0] admit_rx_ready,
     output logic [NUM_PORTS-1:0] admit_class_rx_valid,
     output logic [NUM_PORTS-1:0] admit_core_valid,
@@ -39,6 +42,11 @@ module hfg_rx_admit
   // Keep the FCS error flag on last beats only
   assign admit_core_fcs_error = rx_admit_fcs_error & rx_admit_last;
 
+  // Credits go to the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] admit_credit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic                     in_frame_q;
     logic                     admitted_q;
@@ -51,10 +59,6 @@ module hfg_rx_admit
     logic                     ended_q;
     logic                     tail_start;
     logic   [HOLD_STAGES-1:0] hold_q;
-    logic                     due;
-    logic                     freed;
-    count_t                   due_waiting_q;
-    count_t                   freed_waiting_q;
     logic                     credit;
 
     // Decide at the first beat from registered state only, so RX sees no extra logic depth
@@ -95,21 +99,10 @@ module hfg_rx_admit
       end
     end
 
-    // Return a credit once its frame is due and a context is freed, both in frame order. A
-    // context freed after the due cycle delays the credit, and the admission checker flags it.
-    assign due = hold_q[HOLD_STAGES-1];
-    assign freed = mode_admit_context_free[port];
-    assign credit = (due || due_waiting_q != '0) && (freed || freed_waiting_q != '0);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        due_waiting_q   <= '0;
-        freed_waiting_q <= '0;
-      end else if (due || freed || credit) begin
-        due_waiting_q   <= due_waiting_q + count_t'(due) - count_t'(credit);
-        freed_waiting_q <= freed_waiting_q + count_t'(freed) - count_t'(credit);
-      end
-    end
+    // Return the credit when the hold ends. The frame can still hold its context, staging slot
+    // and tail record for a while after that, and those stores are sized for it.
+    assign credit = hold_q[HOLD_STAGES-1];
+    assign admit_credit[port] = credit;
 
     // Count frames from their first beat until their credit or runt returns
     always_comb begin

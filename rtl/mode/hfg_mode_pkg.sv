@@ -3,14 +3,15 @@ package hfg_mode_pkg;
 
   import hfg_pkg::*;
 
-  // Frame contexts held per ingress port
-  localparam int unsigned CONTEXT_DEPTH = 8;
+  // Frame contexts held per ingress port. A frame can keep its context for up to H - 2 cycles after
+  // it leaves flight, so the eight frames in flight share the queue with at most eight more.
+  localparam int unsigned CONTEXT_DEPTH = 16;
   localparam int unsigned CONTEXT_W = $clog2(CONTEXT_DEPTH);
   typedef logic [CONTEXT_W-1:0] slot_t;
 
-  // Dropped lists waiting per ingress port. Admission lets a port drop at most 17 frames faster
-  // than the release merge drains it in any build, so the list never fills.
-  localparam int unsigned RELEASE_PORT_DEPTH = 18;
+  // Dropped lists waiting per ingress port. Admission and the late tail records let a port drop at
+  // most 24 frames faster than the release merge drains it in any build, so the list never fills.
+  localparam int unsigned RELEASE_PORT_DEPTH = 25;
 
   // Header decision pipeline, aligned with the header result
   localparam int unsigned DECISION_STAGES = 6;

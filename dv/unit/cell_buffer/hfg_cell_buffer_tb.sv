@@ -1141,6 +1141,20 @@ module hfg_cell_buffer_tb;
     rx_burst = 0;
   endtask
 
+  // Hold every tail record while one port stores more frames than it can have in flight
+  task automatic late_tails(int frames);
+    clear_environment();
+    tail_ready_percent = 0;
+    for (int index = 0; index < frames; index++) begin
+      void'(add_frame(0, 64 + 8 * index, PLAN_READ, 1));
+    end
+    repeat (frames * 40) @(posedge clk);
+    $display("[%0d] %0d frames wait for their tail records", cycle, frames - records);
+    if (records != 0) fail($sformatf("%0d tail records taken while held", records));
+    tail_ready_percent = 100;
+    wait_drained("late tails", 100000);
+  endtask
+
   // Staging overflow behind a late decision, then normal traffic on the same port
   task automatic overflow_case();
     tb_frame frame;
@@ -1365,6 +1379,9 @@ module hfg_cell_buffer_tb;
       end
       "runts": begin
         runt_mix(200);
+      end
+      "late_tails": begin
+        late_tails(16);
       end
       "errors": begin
         overflow_case();

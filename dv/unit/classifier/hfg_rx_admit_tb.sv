@@ -46,7 +46,6 @@ module hfg_rx_admit_tb;
   int errors;
   int cycle;
   int leave_at      [NUM_PORTS] [$];
-  int last_credit   [NUM_PORTS];
   int open_frame    [NUM_PORTS];
   int beats_left    [NUM_PORTS];
   int idle_left     [NUM_PORTS];
@@ -56,10 +55,12 @@ module hfg_rx_admit_tb;
   bit runt_next     [NUM_PORTS];
   bit refused_last  [NUM_PORTS];
   int free_at       [NUM_PORTS] [$];
+  int credit_at     [NUM_PORTS] [$];
   int admits;
   int refusals;
   int runts;
   int late;
+  int late_admits;
   int heavy;
   int reset_beats;
   int masked_errors;
@@ -118,7 +119,6 @@ module hfg_rx_admit_tb;
   function automatic void clear_model();
     for (int port = 0; port < NUM_PORTS; port++) begin
       leave_at[port].delete();
-      last_credit[port] = -1;
       open_frame[port] = 0;
       beats_left[port] = 0;
       idle_left[port] = 0;
@@ -126,6 +126,7 @@ module hfg_rx_admit_tb;
       runt_next[port] = 0;
       refused_last[port] = 0;
       free_at[port].delete();
+      credit_at[port].delete();
     end
   endfunction
 
@@ -133,7 +134,6 @@ module hfg_rx_admit_tb;
   task automatic step();
     int last_free;
     int free_cycle;
-    int credit_cycle;
     drive_fcs_error();
     for (int port = 0; port < NUM_PORTS; port++) begin
       bit valid;
@@ -161,9 +161,12 @@ module hfg_rx_admit_tb;
       end
       first = valid && !in_frame[port];
 
-      // Return credits the way the classifier and the mode selector do
+      // Free contexts the way the mode selector does, some of them long after the credit
       free  = free_at[port].size() > 0 && free_at[port][0] <= cycle;
-      if (free) void'(free_at[port].pop_front());
+      if (free) begin
+        void'(free_at[port].pop_front());
+        void'(credit_at[port].pop_front());
+      end
       rx_admit_valid[port] = valid;
       rx_admit_last[port] = last;
       class_admit_runt[port] = runt_next[port];
@@ -218,6 +221,7 @@ module hfg_rx_admit_tb;
         if (admitted[port]) begin
           open_frame[port] = 1;
           admits++;
+          if (credit_at[port].size() > 0 && credit_at[port][0] < cycle) late_admits++;
         end else begin
           refusals++;
         end
@@ -230,21 +234,17 @@ module hfg_rx_admit_tb;
           leave_at[port].push_back(cycle + 2);
           runts++;
         end else begin
-          // Contexts free in frame order, at most one per cycle, a few after the hold
+          // Free contexts in frame order, at most one per cycle, up to half a hold after the
+          // credit in heavy phases
           last_free  = free_at[port].size() > 0 ? free_at[port][$] : cycle;
-          free_cycle = cycle + $urandom_range(4, heavy ? HOLD_CYCLES + 8 : 30);
+          free_cycle = cycle + $urandom_range(4, heavy ? HOLD_CYCLES + HOLD_CYCLES / 2 : 30);
           free_cycle = free_cycle > last_free ? free_cycle : last_free + 1;
           free_at[port].push_back(free_cycle);
+          credit_at[port].push_back(cycle + HOLD_CYCLES - 1);
+          if (free_cycle > cycle + HOLD_CYCLES - 1) late++;
 
-          // Leave the cycle after the credit, which waits for the hold and for the context
-          credit_cycle = cycle + HOLD_CYCLES - 1;
-          if (free_cycle > credit_cycle) begin
-            credit_cycle = free_cycle;
-            late++;
-          end
-          if (last_credit[port] + 1 > credit_cycle) credit_cycle = last_credit[port] + 1;
-          last_credit[port] = credit_cycle;
-          leave_at[port].push_back(credit_cycle + 1);
+          // Leave after cycle L + H - 1, whenever the context is freed
+          leave_at[port].push_back(cycle + HOLD_CYCLES);
         end
       end
     end
@@ -256,6 +256,7 @@ module hfg_rx_admit_tb;
     refusals = 0;
     runts = 0;
     late = 0;
+    late_admits = 0;
     heavy = 0;
     reset_beats = 0;
     masked_errors = 0;
@@ -292,18 +293,20 @@ module hfg_rx_admit_tb;
       end
       step();
       if (cycle % 10000 == 9999) begin
-        $display("[%0d] %0d admitted, %0d refused, %0d runts, %0d late contexts", cycle, admits,
-                 refusals, runts, late);
+        $display(
+            "[%0d] %0d admitted, %0d refused, %0d runts, %0d late contexts, %0d admitted behind one",
+            cycle, admits, refusals, runts, late, late_admits);
       end
     end
 
-    if (refusals == 0 || admits == 0 || runts == 0 || late == 0) begin
+    if (refusals == 0 || admits == 0 || runts == 0 || late == 0 || late_admits == 0) begin
       fail($sformatf(
-           "no coverage: %0d admitted, %0d refused, %0d runts, %0d late contexts",
+           "no coverage: %0d admitted, %0d refused, %0d runts, %0d late contexts, %0d admitted behind one",
            admits,
            refusals,
            runts,
-           late
+           late,
+           late_admits
            ));
     end
     if (reset_beats == 0 || masked_errors == 0) begin
@@ -325,11 +328,11 @@ module hfg_rx_admit_tb;
 
 endmodule
 
-// Bind the checker without the context deadline, because this test frees some contexts late
+// Bind the checker with the bound of the design
 bind hfg_rx_admit hfg_classifier_admit_checker #(
-    .FRAME_LIMIT     (FRAME_LIMIT),
-    .HOLD_CYCLES     (HOLD_CYCLES),
-    .CONTEXT_DEADLINE(1'b0)
+    .FRAME_LIMIT(FRAME_LIMIT),
+    .HOLD_CYCLES(HOLD_CYCLES),
+    .LATE_CYCLES(HOLD_CYCLES - 1)
 ) u_hfg_classifier_admit_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -337,6 +340,7 @@ bind hfg_rx_admit hfg_classifier_admit_checker #(
     .rx_admit_last          (rx_admit_last),
     .class_admit_runt       (class_admit_runt),
     .mode_admit_context_free(mode_admit_context_free),
+    .admit_credit           (admit_credit),
     .admit_core_valid       (admit_core_valid),
     .admit_class_drop       (admit_class_drop)
 );
