@@ -66,7 +66,8 @@ class tb_cfg;
     min_latency = 32'h0060_0000;
     ptp_margin = 32'h0002_0000;
     guard_band = 0;
-    protected_reserve = 64;
+    // Reset reserve: a quarter of the cells, at most 64
+    protected_reserve = (NUM_CELLS / 4 < 64) ? NUM_CELLS / 4 : 64;
   endfunction
 
   // Effective increment at 2^-40 ns: M x 2^8 + floor((M x F + 2^31) / 2^32)

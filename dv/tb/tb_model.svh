@@ -208,8 +208,10 @@ class tb_model;
     if (scoreboard != null && scoreboard.allow_tap_faults) frame.may |= drop_bit(DROP_TAP_FAULT);
   endfunction
 
-  // Frames of an ingress that can still hold an admission slot when a frame starts
+  // Frames of an ingress that can still hold an admission slot when a frame starts, and its
+  // stored frames whose bookings can still delay a later cut-through frame
   tb_frame    recent[NUM_PORTS][$];
+  tb_frame    stored[NUM_PORTS][$];
 
   function int in_flight(tb_frame frame);
     int count = 0;
@@ -231,7 +233,9 @@ class tb_model;
     frame.epoch = epoch;
     classify(frame);
     predict(frame);
+    refuse_behind(frame);
     if (in_flight(frame) >= admit_limit) frame.may |= drop_bit(DROP_ADMIT);
+    if (frame.hit && scoreboard != null) scoreboard.waiting[frame.ingress].push_back(frame);
     recent[frame.ingress].push_back(frame);
     if (frame.flow >= 0) begin
       int key = frame.ingress * NUM_FLOWS + frame.flow;
@@ -240,6 +244,82 @@ class tb_model;
       flows[key].count++;
       flows[key].frames.push_back(frame);
     end
+  endfunction
+
+  // Cut-through outcomes of a frame, and the time it adds to a PTP event frame's start
+  localparam tb_outcomes_t CT_OUTCOMES = (tb_outcomes_t'(1) << MAY_CT) |
+                                         (tb_outcomes_t'(1) << MAY_CT_STOMP) |
+                                         (tb_outcomes_t'(1) << (MAY_DROP + int'(DROP_CT_BAD_TAIL))) |
+                                         (tb_outcomes_t'(1) << (MAY_DROP + int'(DROP_TAP_FAULT)));
+
+  function tb_time_t ptp_extra(tb_frame frame);
+    if (!frame.ptp_event) return 0;
+    return time_model.period_bt() + tb_time::from_latency(cfg.ptp_margin);
+  endfunction
+
+  // Earliest end of the store-and-forward booking of a frame that is certainly booked. A
+  // best-effort booking that meets a window at its earliest start cannot start before the window
+  // ends.
+  function tb_time_t stored_end_low(tb_frame frame, longint as_of);
+    tb_time_t start = tb_time::floor_bt(frame.tail_lt) + tb_time::from_latency(cfg.sf_latency);
+    tb_time_t length = cfg.duration(frame.egress, frame.length());
+    tb_time_t a;
+    tb_time_t b;
+    if (time_tracked)
+      length = tb_time_t'(frame.length() + cfg.port[frame.egress].overhead) *
+               tb_time_t'(scaled_min(frame.egress, frame.first_cycle, as_of));
+    if (!frame.protect && has_windows(frame.egress, frame.last_cycle) &&
+        !window_pass(frame.egress, start, start + length, frame.last_cycle, a, b) && b > start)
+      start = b;
+    return start + length;
+  endfunction
+
+  // Take the cut-through outcomes from a frame that can never be granted
+  function void refuse(tb_frame frame, string reason);
+    frame.may &= ~CT_OUTCOMES;
+    if (frame.sf_drop == DROP_NONE) frame.may |= tb_outcomes_t'(1) << MAY_SF;
+    frame.ct_expect = CT_NEVER;
+    frame.ct_reason = reason;
+  endfunction
+
+  // Header requests that can never be granted. A departure before the known next-free time of
+  // the egress is refused, and so is one while an earlier frame of the same ingress to the same
+  // egress waits for its store-and-forward booking, which ends after the departure in any case.
+  function void refuse_behind(tb_frame frame);
+    tb_time_t departure_time;
+    if (!frame.ct_offer || frame.ct_expect == CT_NEVER) return;
+    departure_time = departure(frame);
+    if (scoreboard != null &&
+        departure_time < scoreboard.next_free_low[frame.egress] + ptp_extra(frame)) begin
+      refuse(frame, "departure before the next-free time");
+      return;
+    end
+    foreach (stored[frame.ingress][i]) begin
+      tb_frame earlier = stored[frame.ingress][i];
+      if (earlier.epoch != epoch || earlier.aborted || earlier.egress != frame.egress) continue;
+      if (departure_time < stored_end_low(earlier, frame.first_cycle + 1000) + ptp_extra(frame)) begin
+        refuse(frame, $sformatf("%s waits for its booking", earlier.describe()));
+        return;
+      end
+    end
+  endfunction
+
+  // Keep the frames of an ingress that are certainly stored at their header and booked, until
+  // their bookings end before the departure of a later frame
+  function void note_stored(tb_frame frame);
+    tb_frame kept[$];
+    tb_time_t departure_time = departure(frame);
+    foreach (stored[frame.ingress][i]) begin
+      tb_frame earlier = stored[frame.ingress][i];
+      if (earlier.epoch == epoch && !earlier.aborted &&
+          stored_end_low(earlier, frame.first_cycle + 1000) + time_model.period_bt() +
+              tb_time::from_latency(cfg.ptp_margin) > departure_time)
+        kept.push_back(earlier);
+    end
+    stored[frame.ingress] = kept;
+    if (frame.hit && (!frame.ct_offer || frame.ct_expect == CT_NEVER) &&
+        frame.may == (tb_outcomes_t'(1) << MAY_SF))
+      stored[frame.ingress].push_back(frame);
   endfunction
 
   // Refine the outcome at the last beat. A best-effort frame that fits no gap is dropped, and a
@@ -253,6 +333,7 @@ class tb_model;
       if (verdict != 1) frame.may |= drop_bit(DROP_NO_GAP);
       if (verdict == 0) frame.may &= ~(tb_outcomes_t'(1) << MAY_SF);
     end
+    note_stored(frame);
     if (!frame.ct_offer || !frame.fcs_error) return;
     launch = departure_cycle(frame);
     if (frame.last_cycle <= launch - bad_tail_margin)
@@ -415,6 +496,9 @@ class tb_model;
       schedule[p].delete();
       commit_cycles[p].delete();
       recent[p].delete();
+      stored[p].delete();
+      overhead_value[p].delete();
+      overhead_from[p].delete();
       commits_refused[p] = 0;
     end
     epoch++;
@@ -580,6 +664,30 @@ class tb_model;
           scaled_value[port][i] > longest)
         longest = scaled_value[port][i];
     return longest;
+  endfunction
+
+  // PORT_CTRL.overhead values of each port rewritten under traffic, each from its PREADY
+  int           overhead_value[NUM_PORTS][$];
+  longint       overhead_from[NUM_PORTS][$];
+
+  function void overhead_write(int port, int value, longint ready);
+    if (overhead_from[port].size() == 0) begin
+      overhead_value[port].push_back(cfg.port[port].overhead);
+      overhead_from[port].push_back(0);
+    end
+    overhead_value[port].push_back(value);
+    overhead_from[port].push_back(ready);
+  endfunction
+
+  // Shortest or longest overhead of a port over cycles [from, to]
+  function int overhead_bound(int port, longint from, longint to, bit longest);
+    int bound = cfg.port[port].overhead;
+    foreach (overhead_from[port][i])
+      if (overhead_from[port][i] <= to &&
+          (i + 1 == overhead_from[port].size() || overhead_from[port][i+1] > from) &&
+          (longest ? overhead_value[port][i] > bound : overhead_value[port][i] < bound))
+        bound = overhead_value[port][i];
+    return bound;
   endfunction
 
   // TIME_STATUS.UPDATE_BUSY of a cycle: an increment write in the last 11 cycles or a byte time

@@ -39,6 +39,9 @@ class tb_scoreboard;
   int        late_launches = 0;
   int        record_file = 0;
 
+  // Frames of each ingress with a hit that have not left, in arrival order
+  tb_frame   waiting[NUM_PORTS][$];
+
   // Frames that left each port, with the cycle in which the MAC took their last beat
   tb_frame   departed[NUM_PORTS][$];
   longint    departed_cycle[NUM_PORTS][$];
@@ -86,6 +89,7 @@ class tb_scoreboard;
       be_decided_high[p] = 0;
       departed[p].delete();
       departed_cycle[p].delete();
+      waiting[p].delete();
     end
   endfunction
 
@@ -178,6 +182,7 @@ class tb_scoreboard;
 
     check_flow_order(frame);
     check_booking(frame, capture);
+    check_port_order(frame);
     check_content(frame, capture);
     write_record(frame, capture);
   endfunction
@@ -203,6 +208,30 @@ class tb_scoreboard;
                                 frame.describe(), earlier.describe()));
       else earlier.may &= ~((tb_outcomes_t'(1) << MAY_DROP) - 1);
     end
+  endfunction
+
+  // Frames of one ingress to one egress leave in arrival order, except that a protected frame
+  // stored behind a best-effort one can be booked first. An earlier frame still waiting must be
+  // dropped.
+  function void check_port_order(tb_frame frame);
+    tb_frame kept[$];
+    int ingress = frame.ingress;
+    foreach (waiting[ingress][i]) begin
+      tb_frame earlier = waiting[ingress][i];
+      if (earlier.captured || earlier.epoch != model.epoch) continue;
+      if (earlier == frame || earlier.egress != frame.egress ||
+          earlier.first_cycle >= frame.first_cycle ||
+          (!frame.was_ct && frame.protect && !earlier.protect)) begin
+        kept.push_back(earlier);
+        continue;
+      end
+      if ((earlier.may >> MAY_DROP) == 0)
+        tb_log::error($sformatf("tx%0d: %s%s left before %s, an earlier frame of its ingress",
+                                frame.egress, frame.was_ct ? "cut-through " : "", frame.describe(),
+                                earlier.describe()));
+      else earlier.may &= ~((tb_outcomes_t'(1) << MAY_DROP) - 1);
+    end
+    waiting[ingress] = kept;
   endfunction
 
   // Whether the frame left by cut-through
@@ -239,8 +268,9 @@ class tb_scoreboard;
       int latency = int'(capture.present_cycle - frame.first_cycle);
       cut_through[port]++;
       if ((frame.may & ((tb_outcomes_t'(1) << MAY_CT) | (tb_outcomes_t'(1) << MAY_CT_STOMP))) == 0)
-        tb_log::error($sformatf("tx%0d: %s sent cut-through, which it may not be", port,
-                                frame.describe()));
+        tb_log::error($sformatf("tx%0d: %s sent cut-through, which it may not be%s", port,
+                                frame.describe(),
+                                (frame.ct_reason != "") ? {" (", frame.ct_reason, ")"} : ""));
       if (capture.present_cycle > expected && late_ok[port]) late_allowed[port]++;
       else if (capture.present_cycle != expected) begin
         tb_log::error($sformatf("tx%0d: cut-through %s launched in cycle %0d, booked for %0d", port,
@@ -486,16 +516,20 @@ class tb_scoreboard;
   endfunction
 
   // Shortest and longest booking of a frame whose request is taken between its first RX beat
-  // and its launch, with the scaled byte times in effect over that span
+  // and its launch, with the scaled byte times and overheads in effect over that span
   function tb_time_t booked_low(tb_frame frame, int length, longint launch_cycle);
-    if (!model.time_tracked) return cfg.duration(frame.egress, length);
-    return tb_time_t'(length + cfg.port[frame.egress].overhead) *
+    int overhead = model.overhead_bound(frame.egress, frame.first_cycle, launch_cycle, 0);
+    if (!model.time_tracked)
+      return tb_time_t'(length + overhead) * tb_time_t'(cfg.scaled_byte_time(frame.egress));
+    return tb_time_t'(length + overhead) *
         tb_time_t'(model.scaled_min(frame.egress, frame.first_cycle, launch_cycle));
   endfunction
 
   function tb_time_t booked_high(tb_frame frame, int length, longint launch_cycle);
-    if (!model.time_tracked) return cfg.duration(frame.egress, length);
-    return tb_time_t'(length + cfg.port[frame.egress].overhead) *
+    int overhead = model.overhead_bound(frame.egress, frame.first_cycle, launch_cycle, 1);
+    if (!model.time_tracked)
+      return tb_time_t'(length + overhead) * tb_time_t'(cfg.scaled_byte_time(frame.egress));
+    return tb_time_t'(length + overhead) *
         tb_time_t'(model.scaled_max(frame.egress, frame.first_cycle, launch_cycle));
   endfunction
 

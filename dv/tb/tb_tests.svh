@@ -48,6 +48,7 @@ class tb_tests;
         bit found;
         run_traffic(name, found);
         if (!found) run_cover(name, found);
+        if (!found) run_order(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
@@ -563,4 +564,5 @@ class tb_tests;
 
   `include "tb_tests_targets.svh"
   `include "tb_tests_pon.svh"
+  `include "tb_tests_order.svh"
 endclass
