@@ -95,6 +95,9 @@ module hfg_top
     end
   end
 
+  // One bit per ingress port
+  typedef logic [NUM_PORTS-1:0] port_mask_t;
+
   // Time base outputs
   lt_t                                           time_lt;
   lt_t                                           time_lt_next;
@@ -138,6 +141,7 @@ module hfg_top
   book_req_t         [NUM_PORTS-1:0]             mode_booker_tail;
   logic              [NUM_PORTS-1:0]             booker_mode_tail_ready;
   logic              [NUM_PORTS-1:0]             booker_mode_tail_drop;
+  port_mask_t        [NUM_PORTS-1:0]             booker_mode_tail_done;
 
   // Booker, cell buffer and launcher
   logic              [NUM_PORTS-1:0]             booker_launch_valid;
@@ -258,6 +262,7 @@ module hfg_top
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
       .booker_mode_tail_drop          (booker_mode_tail_drop),
+      .booker_mode_tail_done          (booker_mode_tail_done),
       .mode_buffer_release_valid      (mode_buffer_release_valid),
       .mode_buffer_release            (mode_buffer_release),
       .buffer_mode_release_ready      (buffer_mode_release_ready),
@@ -285,6 +290,7 @@ module hfg_top
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
       .booker_mode_tail_drop          (booker_mode_tail_drop),
+      .booker_mode_tail_done          (booker_mode_tail_done),
       .time_booker_now                (time_bt_now),
       .time_booker_setup              (time_bt_setup),
       .time_booker_period             (time_bt_period),

@@ -39,6 +39,11 @@ module hfg_booker_calendar_checker
     input logic          [          NUM_PORTS-1:0] calendar_mode_tail_ready,
     input logic                                    intake_drop,
     input logic          [          NUM_PORTS-1:0] calendar_mode_tail_drop,
+    input logic          [          NUM_PORTS-1:0] calendar_mode_tail_done,
+    input logic                                    first_valid_q,
+    input logic                                    second_valid_q,
+    input logic                                    step_header,
+    input logic                                    select_header_q,
     input book_req_t                               picked_request,
     input logic          [                    1:0] protected_inflight,
     input logic          [                    1:0] best_effort_inflight,
@@ -346,6 +351,42 @@ module hfg_booker_calendar_checker
       calendar_stats_event.queue_full_drop == intake_drop)
   else $error("queue-full drop not counted once");
 
+  // Every request queued by the intake is reported to its ingress once, when it is booked or
+  // dropped for want of a gap, and before the calendar is empty of tail requests
+  logic calendar_empty;
+
+  assign calendar_empty = !first_valid_q && !second_valid_q && protected_count == '0 &&
+      best_effort_count == '0 && !(candidate_valid_q && !step_header) &&
+      !(select_valid_q && !select_header_q);
+
+  for (genvar ingress = 0; ingress < NUM_PORTS; ingress++) begin : g_report
+    int held_q;
+    int held;
+
+    assign held = held_q - int'(calendar_mode_tail_done[ingress]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q <= 0;
+      end else begin
+        held_q <= held + int'(calendar_mode_tail_ready[ingress] && !intake_drop);
+      end
+    end
+
+    report_of_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        calendar_mode_tail_done[ingress] |-> held_q > 0)
+    else $error("booking report for ingress %0d, which has no request queued", ingress);
+
+    report_before_empty :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        calendar_empty |-> held == 0)
+    else
+      $error(
+          "ingress %0d: %0d tail requests left the calendar unreported", ingress, $sampled(held)
+      );
+  end
+
   // Follow departures in unwrapped time, because a departure held by a stalled launcher can be
   // older than half the booking range when it leaves
   longint unsigned lt_unwrapped;
@@ -438,6 +479,11 @@ bind hfg_calendar hfg_booker_calendar_checker #(
     .calendar_mode_tail_ready(calendar_mode_tail_ready),
     .intake_drop             (intake_drop),
     .calendar_mode_tail_drop (calendar_mode_tail_drop),
+    .calendar_mode_tail_done (calendar_mode_tail_done),
+    .first_valid_q           (first_valid_q),
+    .second_valid_q          (second_valid_q),
+    .step_header             (step_q.header),
+    .select_header_q         (select_header_q),
     .picked_request          (picked_request),
     .protected_inflight      (protected_inflight),
     .best_effort_inflight    (best_effort_inflight),

@@ -192,6 +192,7 @@ module hfg_formal_booker_bench
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
       .booker_mode_tail_drop          (),
+      .booker_mode_tail_done          (),
       .time_booker_now                (time_bt_now),
       .time_booker_setup              (time_bt_setup),
       .time_booker_period             (time_bt_period),

@@ -3,20 +3,21 @@ module hfg_formal_frame_mode
   import hfg_pkg::*;
   import hfg_mode_pkg::*;
 (
-    input logic                           clk,
-    input config_t                        free_config,
-    input logic                           free_pick,
-    input logic                           free_desc_valid,
-    input ingress_desc_t                  free_desc,
-    input logic           [NUM_PORTS-1:0] free_tail_valid,
-    input tail_record_t   [NUM_PORTS-1:0] free_tail,
-    input logic           [NUM_PORTS-1:0] free_tap_free,
-    input cell_count_t                    free_free_cells,
-    input logic                           free_result_valid,
-    input header_result_t                 free_result,
-    input logic           [NUM_PORTS-1:0] free_tail_ready,
-    input logic           [NUM_PORTS-1:0] free_tail_drop,
-    input logic                           free_release_ready
+    input logic                                          clk,
+    input config_t                                       free_config,
+    input logic                                          free_pick,
+    input logic                                          free_desc_valid,
+    input ingress_desc_t                                 free_desc,
+    input logic           [NUM_PORTS-1:0]                free_tail_valid,
+    input tail_record_t   [NUM_PORTS-1:0]                free_tail,
+    input logic           [NUM_PORTS-1:0]                free_tap_free,
+    input cell_count_t                                   free_free_cells,
+    input logic                                          free_result_valid,
+    input header_result_t                                free_result,
+    input logic           [NUM_PORTS-1:0]                free_tail_ready,
+    input logic           [NUM_PORTS-1:0]                free_tail_drop,
+    input logic           [NUM_PORTS-1:0][NUM_PORTS-1:0] free_tail_done,
+    input logic                                          free_release_ready
 );
 
   localparam int unsigned FLIGHT_W = $clog2(hfg_classifier_pkg::ADMIT_FRAMES + 1);
@@ -138,6 +139,7 @@ module hfg_formal_frame_mode
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (free_tail_ready),
       .booker_mode_tail_drop          (request_taken_q & free_tail_drop),
+      .booker_mode_tail_done          (free_tail_done),
       .mode_buffer_release_valid      (mode_buffer_release_valid),
       .mode_buffer_release            (mode_buffer_release),
       .buffer_mode_release_ready      (free_release_ready),

@@ -33,51 +33,52 @@ module hfg_formal_frame_once
 
   localparam int unsigned FLIGHT_W = $clog2(hfg_classifier_pkg::ADMIT_FRAMES + 1);
 
-  logic                                           started_q = 1'b0;
-  logic                                           rst_n;
-  lt_t                                            time_lt;
-  lt_t                                            time_lt_next;
-  lt_t                                            time_step;
-  bt_t                                            time_bt_now;
-  bt_t                                            time_bt_next;
-  bt_t                                            time_bt_setup;
-  bt_t                                            time_bt_period;
-  byte_time_t       [NUM_PORTS-1:0]               time_byte_time;
-  config_t                                        regs_config;
-  logic             [          2:0]               quiet_q;
-  logic                                           quiet;
-  port_t                                          watch_ingress_q;
-  seq_t                                           watch_seq_q;
-  seq_t             [NUM_PORTS-1:0]               desc_seq_q;
-  seq_t             [NUM_PORTS-1:0]               tail_seq_q;
-  logic             [NUM_PORTS-1:0]               tail_held_q;
-  tail_record_t     [NUM_PORTS-1:0]               tail_q;
+  logic                                            started_q = 1'b0;
+  logic                                            rst_n;
+  lt_t                                             time_lt;
+  lt_t                                             time_lt_next;
+  lt_t                                             time_step;
+  bt_t                                             time_bt_now;
+  bt_t                                             time_bt_next;
+  bt_t                                             time_bt_setup;
+  bt_t                                             time_bt_period;
+  byte_time_t       [NUM_PORTS-1:0]                time_byte_time;
+  config_t                                         regs_config;
+  logic             [          2:0]                quiet_q;
+  logic                                            quiet;
+  port_t                                           watch_ingress_q;
+  seq_t                                            watch_seq_q;
+  seq_t             [NUM_PORTS-1:0]                desc_seq_q;
+  seq_t             [NUM_PORTS-1:0]                tail_seq_q;
+  logic             [NUM_PORTS-1:0]                tail_held_q;
+  tail_record_t     [NUM_PORTS-1:0]                tail_q;
 
   // Frames holding an admission credit, and the credits returned
-  logic             [NUM_PORTS-1:0][FLIGHT_W-1:0] flight_q;
-  logic             [NUM_PORTS-1:0]               mode_admit_context_free;
+  logic             [NUM_PORTS-1:0][ FLIGHT_W-1:0] flight_q;
+  logic             [NUM_PORTS-1:0]                mode_admit_context_free;
 
   // Mode selector and booker wires
-  logic             [NUM_PORTS-1:0]               mode_buffer_tail_ready;
-  logic             [NUM_PORTS-1:0]               mode_buffer_decision_valid;
-  header_decision_t [NUM_PORTS-1:0]               mode_buffer_decision;
-  logic                                           mode_booker_header_valid;
-  book_req_t                                      mode_booker_header;
-  logic                                           booker_mode_header_result_valid;
-  header_result_t                                 booker_mode_header_result;
-  logic             [NUM_PORTS-1:0]               mode_booker_tail_valid;
-  book_req_t        [NUM_PORTS-1:0]               mode_booker_tail;
-  logic             [NUM_PORTS-1:0]               booker_mode_tail_ready;
-  logic             [NUM_PORTS-1:0]               booker_mode_tail_drop;
-  logic                                           mode_buffer_release_valid;
-  release_req_t                                   mode_buffer_release;
-  mode_event_t      [NUM_PORTS-1:0]               mode_stats_event;
-  logic             [NUM_PORTS-1:0]               booker_regs_window_pending;
-  logic             [NUM_PORTS-1:0]               booker_launch_valid;
-  departure_t       [NUM_PORTS-1:0]               booker_launch_departure;
-  logic                                           booker_buffer_release_valid;
-  release_req_t                                   booker_buffer_release;
-  booker_event_t    [NUM_PORTS-1:0]               booker_stats_event;
+  logic             [NUM_PORTS-1:0]                mode_buffer_tail_ready;
+  logic             [NUM_PORTS-1:0]                mode_buffer_decision_valid;
+  header_decision_t [NUM_PORTS-1:0]                mode_buffer_decision;
+  logic                                            mode_booker_header_valid;
+  book_req_t                                       mode_booker_header;
+  logic                                            booker_mode_header_result_valid;
+  header_result_t                                  booker_mode_header_result;
+  logic             [NUM_PORTS-1:0]                mode_booker_tail_valid;
+  book_req_t        [NUM_PORTS-1:0]                mode_booker_tail;
+  logic             [NUM_PORTS-1:0]                booker_mode_tail_ready;
+  logic             [NUM_PORTS-1:0]                booker_mode_tail_drop;
+  logic             [NUM_PORTS-1:0][NUM_PORTS-1:0] booker_mode_tail_done;
+  logic                                            mode_buffer_release_valid;
+  release_req_t                                    mode_buffer_release;
+  mode_event_t      [NUM_PORTS-1:0]                mode_stats_event;
+  logic             [NUM_PORTS-1:0]                booker_regs_window_pending;
+  logic             [NUM_PORTS-1:0]                booker_launch_valid;
+  departure_t       [NUM_PORTS-1:0]                booker_launch_departure;
+  logic                                            booker_buffer_release_valid;
+  release_req_t                                    booker_buffer_release;
+  booker_event_t    [NUM_PORTS-1:0]                booker_stats_event;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) begin
@@ -222,6 +223,7 @@ module hfg_formal_frame_once
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
       .booker_mode_tail_drop          (booker_mode_tail_drop),
+      .booker_mode_tail_done          (booker_mode_tail_done),
       .mode_buffer_release_valid      (mode_buffer_release_valid),
       .mode_buffer_release            (mode_buffer_release),
       .buffer_mode_release_ready      (free_mode_release_ready),
@@ -239,6 +241,7 @@ module hfg_formal_frame_once
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
       .booker_mode_tail_drop          (booker_mode_tail_drop),
+      .booker_mode_tail_done          (booker_mode_tail_done),
       .time_booker_now                (time_bt_now),
       .time_booker_setup              (time_bt_setup),
       .time_booker_period             (time_bt_period),
@@ -346,6 +349,53 @@ module hfg_formal_frame_once
     end
   end
 
+  // Follow the watched frame while it waits for its booking: from a descriptor that forwards it
+  // until its grant, its drop or its booking
+  port_t watch_egress_q;
+  logic  desc_forward;
+  logic  stored_q;
+  logic  stored_before_q;
+  logic  stored_end;
+
+  always_comb begin
+    desc_forward = free_desc.hit &&
+        (free_desc.mode == FWD_CUT_THROUGH || free_desc.mode == FWD_STORE);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (free_desc.egress == port_t'(port)) begin
+        desc_forward = desc_forward && regs_config.port[port].enable &&
+            (free_desc.status.protect || free_free_cells >= regs_config.protected_reserve);
+      end
+    end
+  end
+
+  assign stored_end = cut_through || (|mode_drop) || (|booked) || (|booker_drop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stored_q <= 1'b0;
+      stored_before_q <= 1'b0;
+    end else begin
+      if (free_desc_valid && watched(free_desc.ingress, free_desc.seq) && desc_forward) begin
+        stored_q <= 1'b1;
+        watch_egress_q <= free_desc.egress;
+      end else if (stored_end) begin
+        stored_q <= 1'b0;
+      end
+      stored_before_q <= stored_q;
+    end
+  end
+
+  // The order proof defines FRAME_ORDER and checks this property alone, because together with
+  // the outcome properties it takes several times as long to solve.
+`ifdef FRAME_ORDER
+  // No later frame of the same ingress to the same egress is offered for cut-through meanwhile
+  always_comb begin
+    if (rst_n && mode_booker_header_valid && mode_booker_header.ingress == watch_ingress_q &&
+        mode_booker_header.egress == watch_egress_q && mode_booker_header.seq != watch_seq_q) begin
+      assert (!stored_before_q);
+    end
+  end
+`else
   always_comb begin
     if (rst_n) begin
       // The mode selector ends every frame in exactly one of a cut-through grant, a tail
@@ -374,5 +424,6 @@ module hfg_formal_frame_once
       end
     end
   end
+`endif
 
 endmodule

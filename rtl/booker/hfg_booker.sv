@@ -5,36 +5,38 @@ module hfg_booker
 #(
     parameter int unsigned BOOK_NS_W = BT_NS_W
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           mode_booker_header_valid,
-    input  book_req_t                      mode_booker_header,
-    output logic                           booker_mode_header_result_valid,
-    output header_result_t                 booker_mode_header_result,
-    input  logic           [NUM_PORTS-1:0] mode_booker_tail_valid,
-    input  book_req_t      [NUM_PORTS-1:0] mode_booker_tail,
-    output logic           [NUM_PORTS-1:0] booker_mode_tail_ready,
-    output logic           [NUM_PORTS-1:0] booker_mode_tail_drop,
-    input  bt_t                            time_booker_now,
-    input  bt_t                            time_booker_setup,
-    input  bt_t                            time_booker_period,
-    input  byte_time_t     [NUM_PORTS-1:0] time_booker_byte_time,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          mode_booker_header_valid,
+    input  book_req_t                                     mode_booker_header,
+    output logic                                          booker_mode_header_result_valid,
+    output header_result_t                                booker_mode_header_result,
+    input  logic           [NUM_PORTS-1:0]                mode_booker_tail_valid,
+    input  book_req_t      [NUM_PORTS-1:0]                mode_booker_tail,
+    output logic           [NUM_PORTS-1:0]                booker_mode_tail_ready,
+    output logic           [NUM_PORTS-1:0]                booker_mode_tail_drop,
+    // Tail requests booked or dropped for want of a gap, one-hot by ingress per egress
+    output logic           [NUM_PORTS-1:0][NUM_PORTS-1:0] booker_mode_tail_done,
+    input  bt_t                                           time_booker_now,
+    input  bt_t                                           time_booker_setup,
+    input  bt_t                                           time_booker_period,
+    input  byte_time_t     [NUM_PORTS-1:0]                time_booker_byte_time,
     // Only the overheads, the minimum latency, the PTP margin and the guard band are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  config_t                        regs_booker_config,
+    input  config_t                                       regs_booker_config,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           regs_booker_window_write,
-    input  window_write_t                  regs_booker_window_write_data,
-    input  logic                           regs_booker_window_commit,
-    input  window_commit_t                 regs_booker_window_commit_data,
-    output logic           [NUM_PORTS-1:0] booker_regs_window_pending,
-    output logic           [NUM_PORTS-1:0] booker_launch_valid,
-    output departure_t     [NUM_PORTS-1:0] booker_launch_departure,
-    input  logic           [NUM_PORTS-1:0] launch_booker_ready,
-    output logic                           booker_buffer_release_valid,
-    output release_req_t                   booker_buffer_release,
-    input  logic                           buffer_booker_release_ready,
-    output booker_event_t  [NUM_PORTS-1:0] booker_stats_event
+    input  logic                                          regs_booker_window_write,
+    input  window_write_t                                 regs_booker_window_write_data,
+    input  logic                                          regs_booker_window_commit,
+    input  window_commit_t                                regs_booker_window_commit_data,
+    output logic           [NUM_PORTS-1:0]                booker_regs_window_pending,
+    output logic           [NUM_PORTS-1:0]                booker_launch_valid,
+    output departure_t     [NUM_PORTS-1:0]                booker_launch_departure,
+    input  logic           [NUM_PORTS-1:0]                launch_booker_ready,
+    output logic                                          booker_buffer_release_valid,
+    output release_req_t                                  booker_buffer_release,
+    input  logic                                          buffer_booker_release_ready,
+    output booker_event_t  [NUM_PORTS-1:0]                booker_stats_event
 );
 
   localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
@@ -351,6 +353,7 @@ module hfg_booker
         .mode_calendar_tail           (mode_booker_tail),
         .calendar_mode_tail_ready     (tail_ready[port]),
         .calendar_mode_tail_drop      (tail_drop[port]),
+        .calendar_mode_tail_done      (booker_mode_tail_done[port]),
         .header_calendar_offer        (header_offer),
         .calendar_header_take         (take_first[port]),
         .header_calendar_request      (header_request),

@@ -30,6 +30,7 @@ module hfg_calendar
     input  logic                           tracker_calendar_commit,
     output bt_t                            calendar_tracker_next_free,
     output logic           [NUM_PORTS-1:0] calendar_mode_tail_drop,
+    output logic           [NUM_PORTS-1:0] calendar_mode_tail_done,
     output logic                           calendar_release_want,
     input  logic                           release_calendar_grant,
     output logic                           calendar_release_valid,
@@ -692,6 +693,21 @@ module hfg_calendar
       gap_release_q.length <= payload_q.length;
     end
   end
+
+  // Tell the ingress of a tail request that is booked or dropped for want of a gap
+  logic [NUM_PORTS-1:0] tail_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_done_q <= '0;
+    end else begin
+      for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
+        tail_done_q[ingress] <= (book_tail || gap_drop) && payload_q.ingress == port_t'(ingress);
+      end
+    end
+  end
+
+  assign calendar_mode_tail_done = tail_done_q;
 
   always_comb begin
     if (select_pick_early_q) begin

@@ -3,22 +3,21 @@ module hfg_mode_context
   import hfg_pkg::*;
   import hfg_mode_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     select_context_push,
-    input  context_t                 select_context_entry,
-    input  logic                     select_context_decided,
-    output slot_t                    context_select_slot,
-    output logic                     context_select_full,
-    input  logic                     select_context_decide,
-    input  slot_t                    select_context_decide_slot,
-    input  logic                     select_context_cut_through,
-    output logic                     context_tail_valid,
-    output logic                     context_tail_decided,
-    output logic                     context_tail_cut_through,
-    output context_t                 context_tail_entry,
-    input  logic                     tail_context_pop,
-    output logic     [NUM_PORTS-1:0] context_select_waiting
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     select_context_push,
+    input  context_t select_context_entry,
+    input  logic     select_context_decided,
+    output slot_t    context_select_slot,
+    output logic     context_select_full,
+    input  logic     select_context_decide,
+    input  slot_t    select_context_decide_slot,
+    input  logic     select_context_cut_through,
+    output logic     context_tail_valid,
+    output logic     context_tail_decided,
+    output logic     context_tail_cut_through,
+    output context_t context_tail_entry,
+    input  logic     tail_context_pop
 );
 
   localparam int unsigned COUNT_W = CONTEXT_W + 1;
@@ -88,20 +87,5 @@ module hfg_mode_context
   assign context_tail_decided = decided_q[read_slot_q];
   assign context_tail_cut_through = cut_through_q[read_slot_q];
   assign context_tail_entry = entry_q[read_slot_q];
-
-  // Egress ports with an earlier frame still headed for a store-and-forward booking
-  always_comb begin
-    context_select_waiting = '0;
-    for (int unsigned slot = 0; slot < CONTEXT_DEPTH; slot++) begin
-      if (valid_q[slot] && entry_q[slot].outcome == HEAD_FORWARD &&
-          !(decided_q[slot] && cut_through_q[slot])) begin
-        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          if (entry_q[slot].egress == port_t'(port)) begin
-            context_select_waiting[port] = 1'b1;
-          end
-        end
-      end
-    end
-  end
 
 endmodule

@@ -3,40 +3,50 @@ module hfg_mode_select
   import hfg_pkg::*;
   import hfg_mode_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             class_mode_desc_valid,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            class_mode_desc_valid,
     // The flow number and class are already folded into the status bits.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ingress_desc_t                    class_mode_desc,
+    input  ingress_desc_t                                   class_mode_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [NUM_PORTS-1:0] buffer_mode_tail_valid,
-    input  tail_record_t     [NUM_PORTS-1:0] buffer_mode_tail,
-    output logic             [NUM_PORTS-1:0] mode_buffer_tail_ready,
-    output logic             [NUM_PORTS-1:0] mode_admit_context_free,
-    input  logic             [NUM_PORTS-1:0] buffer_mode_tap_free,
-    input  cell_count_t                      buffer_free_cells,
+    input  logic             [NUM_PORTS-1:0]                buffer_mode_tail_valid,
+    input  tail_record_t     [NUM_PORTS-1:0]                buffer_mode_tail,
+    output logic             [NUM_PORTS-1:0]                mode_buffer_tail_ready,
+    output logic             [NUM_PORTS-1:0]                mode_admit_context_free,
+    input  logic             [NUM_PORTS-1:0]                buffer_mode_tap_free,
+    input  cell_count_t                                     buffer_free_cells,
     // Only enables, latencies and the protected reserve are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  config_t                          regs_mode_config,
+    input  config_t                                         regs_mode_config,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic             [NUM_PORTS-1:0] mode_buffer_decision_valid,
-    output header_decision_t [NUM_PORTS-1:0] mode_buffer_decision,
-    output logic                             mode_booker_header_valid,
-    output book_req_t                        mode_booker_header,
-    input  logic                             booker_mode_header_result_valid,
-    input  header_result_t                   booker_mode_header_result,
-    output logic             [NUM_PORTS-1:0] mode_booker_tail_valid,
-    output book_req_t        [NUM_PORTS-1:0] mode_booker_tail,
-    input  logic             [NUM_PORTS-1:0] booker_mode_tail_ready,
-    input  logic             [NUM_PORTS-1:0] booker_mode_tail_drop,
-    output logic                             mode_buffer_release_valid,
-    output release_req_t                     mode_buffer_release,
-    input  logic                             buffer_mode_release_ready,
-    output mode_event_t      [NUM_PORTS-1:0] mode_stats_event
+    output logic             [NUM_PORTS-1:0]                mode_buffer_decision_valid,
+    output header_decision_t [NUM_PORTS-1:0]                mode_buffer_decision,
+    output logic                                            mode_booker_header_valid,
+    output book_req_t                                       mode_booker_header,
+    input  logic                                            booker_mode_header_result_valid,
+    input  header_result_t                                  booker_mode_header_result,
+    output logic             [NUM_PORTS-1:0]                mode_booker_tail_valid,
+    output book_req_t        [NUM_PORTS-1:0]                mode_booker_tail,
+    input  logic             [NUM_PORTS-1:0]                booker_mode_tail_ready,
+    input  logic             [NUM_PORTS-1:0]                booker_mode_tail_drop,
+    input  logic             [NUM_PORTS-1:0][NUM_PORTS-1:0] booker_mode_tail_done,
+    output logic                                            mode_buffer_release_valid,
+    output release_req_t                                    mode_buffer_release,
+    input  logic                                            buffer_mode_release_ready,
+    output mode_event_t      [NUM_PORTS-1:0]                mode_stats_event
 );
 
   localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
+
+  // Stored frames of one ingress to one egress, from the descriptor to the booking or drop. The
+  // bound covers every context, the request register, both calendar queues, the calendar intake
+  // and step, and the reports still on their way back.
+  localparam int unsigned STORED_MAX = CONTEXT_DEPTH + hfg_booker_pkg::PROTECTED_DEPTH +
+      hfg_booker_pkg::BEST_EFFORT_DEPTH + 8;
+  localparam int unsigned STORED_W = $clog2(STORED_MAX + 1);
+
+  typedef logic [STORED_W-1:0] stored_count_t;
 
   // Descriptor stage
   port_t                                            desc_ingress;
@@ -44,6 +54,7 @@ module hfg_mode_select
   logic                                             egress_enabled;
   logic                                             below_reserve;
   head_outcome_e                                    desc_outcome;
+  logic                                             desc_stored;
   logic                                             desc_waiting;
   logic                                             desc_outstanding;
   logic                                             ct_request;
@@ -60,6 +71,20 @@ module hfg_mode_select
   logic                                             result_granted;
   logic          [    NUM_PORTS-1:0]                outstanding;
 
+  // Stored frames waiting for their booking
+  logic                                             stored_valid_q;
+  port_t                                            stored_ingress_q;
+  port_t                                            stored_egress_q;
+  port_t         [   RESULT_STAGE:1]                decision_egress_q;
+  logic                                             granted_q;
+  port_t                                            granted_ingress_q;
+  port_t                                            granted_egress_q;
+  logic          [    NUM_PORTS-1:0]                tail_drop;
+  port_t         [    NUM_PORTS-1:0]                taken_egress_q;
+  stored_count_t [    NUM_PORTS-1:0][NUM_PORTS-1:0] stored_count_q;
+  stored_count_t [    NUM_PORTS-1:0][NUM_PORTS-1:0] stored_count_next;
+  logic          [    NUM_PORTS-1:0][NUM_PORTS-1:0] stored_waiting_q;
+
   // Contexts
   logic          [    NUM_PORTS-1:0]                context_push;
   slot_t         [    NUM_PORTS-1:0]                context_slot;
@@ -73,7 +98,6 @@ module hfg_mode_select
   logic          [    NUM_PORTS-1:0]                head_cut_through;
   context_t      [    NUM_PORTS-1:0]                head_entry;
   logic          [    NUM_PORTS-1:0]                context_pop;
-  logic          [    NUM_PORTS-1:0][NUM_PORTS-1:0] context_waiting;
   logic          [    NUM_PORTS-1:0]                context_free_q;
 
   // Tail stage
@@ -108,11 +132,15 @@ module hfg_mode_select
         desc_outstanding = outstanding[port];
         for (int unsigned egress = 0; egress < NUM_PORTS; egress++) begin
           if (desc_egress == port_t'(egress)) begin
-            desc_waiting = context_waiting[port][egress] || (request_valid_q[port] &&
-                request_q[port].egress == port_t'(egress));
+            desc_waiting = stored_waiting_q[port][egress];
           end
         end
       end
+    end
+
+    // The frame of the previous descriptor is not counted yet
+    if (stored_valid_q && stored_ingress_q == desc_ingress && stored_egress_q == desc_egress) begin
+      desc_waiting = 1'b1;
     end
   end
 
@@ -232,6 +260,52 @@ module hfg_mode_select
     end
   end
 
+  // Note a forwarded frame at its descriptor, to be counted in the next cycle
+  assign desc_stored = class_mode_desc_valid && desc_outcome == HEAD_FORWARD;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_valid_q <= 1'b0;
+    end else begin
+      stored_valid_q <= desc_stored;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_stored) begin
+      stored_ingress_q <= desc_ingress;
+      stored_egress_q  <= desc_egress;
+    end
+  end
+
+  // Carry the egress of every frame to its header result
+  always_ff @(posedge clk) begin
+    if (class_mode_desc_valid) begin
+      decision_egress_q[1] <= desc_egress;
+    end
+    for (int unsigned stage = 2; stage <= RESULT_STAGE; stage++) begin
+      if (decision_valid_q[stage-1]) begin
+        decision_egress_q[stage] <= decision_egress_q[stage-1];
+      end
+    end
+  end
+
+  // Register a grant before it leaves the count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= 1'b0;
+    end else begin
+      granted_q <= result_granted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_granted) begin
+      granted_ingress_q <= result_stage.ingress;
+      granted_egress_q  <= decision_egress_q[RESULT_STAGE];
+    end
+  end
+
   // Build the frame context
   always_comb begin
     desc_context.seq = class_mode_desc.seq;
@@ -270,8 +344,7 @@ module hfg_mode_select
         .context_tail_decided      (head_decided[port]),
         .context_tail_cut_through  (head_cut_through[port]),
         .context_tail_entry        (head_entry[port]),
-        .tail_context_pop          (context_pop[port]),
-        .context_select_waiting    (context_waiting[port])
+        .tail_context_pop          (context_pop[port])
     );
 
     // Pair the tail record with the oldest context, which holds the same frame because
@@ -309,6 +382,8 @@ module hfg_mode_select
 
     assign tail_forward[port] = !stored_drop;
     assign tail_release[port] = stored_drop && tail.stored;
+    assign tail_drop[port] = tail_resolved[port] && stored_drop && !head_cut_through[port] &&
+        head.outcome == HEAD_FORWARD;
 
     // Take a dropped tail record at once, a forwarded one once its request has room
     assign request_free[port] = !request_valid_q[port] || booker_mode_tail_ready[port];
@@ -316,7 +391,7 @@ module hfg_mode_select
         (!tail_forward[port] || request_free[port]);
     assign context_pop[port] = mode_buffer_tail_ready[port];
 
-    // Return the admission credit of the frame in the cycle after its context is freed
+    // Report each freed context to the admission checker
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         context_free_q[port] <= 1'b0;
@@ -360,11 +435,12 @@ module hfg_mode_select
     assign mode_booker_tail_valid[port] = request_valid_q[port];
     assign mode_booker_tail[port] = request_q[port];
 
-    // Keep the list of the request the calendar took, in case it drops the frame
+    // Keep the list and egress of the request the calendar took, in case it drops the frame
     always_ff @(posedge clk) begin
       if (request_valid_q[port] && booker_mode_tail_ready[port]) begin
         taken_list_q[port].head_cell <= request_q[port].head_cell;
         taken_list_q[port].length <= request_q[port].length;
+        taken_egress_q[port] <= request_q[port].egress;
       end
     end
 
@@ -383,6 +459,38 @@ module hfg_mode_select
       end
       mode_stats_event[port].cut_through = result_granted && result_stage.ingress == port_t'(port);
       mode_stats_event[port].store_forward = request_valid_q[port] && booker_mode_tail_ready[port];
+    end
+  end
+
+  // Count the forwarded frames of each ingress and egress until their cut-through grant, booking
+  // or drop. A granted frame leaves a cycle late, while its ingress still has a request
+  // outstanding, and a calendar reports a booking a cycle after it.
+  always_comb begin
+    for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
+      for (int unsigned egress = 0; egress < NUM_PORTS; egress++) begin
+        stored_count_next[ingress][egress] = stored_count_q[ingress][egress] +
+            stored_count_t'(stored_valid_q && stored_ingress_q == port_t'(ingress) &&
+                      stored_egress_q == port_t'(egress)) -
+            stored_count_t'(granted_q && granted_ingress_q == port_t'(ingress) &&
+                      granted_egress_q == port_t'(egress)) -
+            stored_count_t'(tail_drop[ingress] && head_entry[ingress].egress == port_t'(egress)) -
+            stored_count_t'(booker_mode_tail_drop[ingress] && taken_egress_q[ingress] == port_t'(egress)) -
+            stored_count_t'(booker_mode_tail_done[egress][ingress]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_count_q   <= '0;
+      stored_waiting_q <= '0;
+    end else begin
+      for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
+        for (int unsigned egress = 0; egress < NUM_PORTS; egress++) begin
+          stored_waiting_q[ingress][egress] <= stored_count_next[ingress][egress] != '0;
+        end
+      end
+      stored_count_q <= stored_count_next;
     end
   end
 

@@ -162,33 +162,34 @@ module hfg_booker_tb;
     endfunction
   endclass
 
-  logic                           clk;
-  logic                           rst_n;
-  logic                           mode_booker_header_valid;
-  book_req_t                      mode_booker_header;
-  logic                           booker_mode_header_result_valid;
-  header_result_t                 booker_mode_header_result;
-  logic           [NUM_PORTS-1:0] mode_booker_tail_valid;
-  book_req_t      [NUM_PORTS-1:0] mode_booker_tail;
-  logic           [NUM_PORTS-1:0] booker_mode_tail_ready;
-  logic           [NUM_PORTS-1:0] booker_mode_tail_drop;
-  bt_t                            time_booker_now;
-  bt_t                            time_booker_setup;
-  bt_t                            time_booker_period;
-  byte_time_t     [NUM_PORTS-1:0] time_booker_byte_time;
-  config_t                        regs_booker_config;
-  logic                           regs_booker_window_write;
-  window_write_t                  regs_booker_window_write_data;
-  logic                           regs_booker_window_commit;
-  window_commit_t                 regs_booker_window_commit_data;
-  logic           [NUM_PORTS-1:0] booker_regs_window_pending;
-  logic           [NUM_PORTS-1:0] booker_launch_valid;
-  departure_t     [NUM_PORTS-1:0] booker_launch_departure;
-  logic           [NUM_PORTS-1:0] launch_booker_ready;
-  logic                           booker_buffer_release_valid;
-  release_req_t                   booker_buffer_release;
-  logic                           buffer_booker_release_ready;
-  booker_event_t  [NUM_PORTS-1:0] booker_stats_event;
+  logic                                          clk;
+  logic                                          rst_n;
+  logic                                          mode_booker_header_valid;
+  book_req_t                                     mode_booker_header;
+  logic                                          booker_mode_header_result_valid;
+  header_result_t                                booker_mode_header_result;
+  logic           [NUM_PORTS-1:0]                mode_booker_tail_valid;
+  book_req_t      [NUM_PORTS-1:0]                mode_booker_tail;
+  logic           [NUM_PORTS-1:0]                booker_mode_tail_ready;
+  logic           [NUM_PORTS-1:0]                booker_mode_tail_drop;
+  logic           [NUM_PORTS-1:0][NUM_PORTS-1:0] booker_mode_tail_done;
+  bt_t                                           time_booker_now;
+  bt_t                                           time_booker_setup;
+  bt_t                                           time_booker_period;
+  byte_time_t     [NUM_PORTS-1:0]                time_booker_byte_time;
+  config_t                                       regs_booker_config;
+  logic                                          regs_booker_window_write;
+  window_write_t                                 regs_booker_window_write_data;
+  logic                                          regs_booker_window_commit;
+  window_commit_t                                regs_booker_window_commit_data;
+  logic           [NUM_PORTS-1:0]                booker_regs_window_pending;
+  logic           [NUM_PORTS-1:0]                booker_launch_valid;
+  departure_t     [NUM_PORTS-1:0]                booker_launch_departure;
+  logic           [NUM_PORTS-1:0]                launch_booker_ready;
+  logic                                          booker_buffer_release_valid;
+  release_req_t                                  booker_buffer_release;
+  logic                                          buffer_booker_release_ready;
+  booker_event_t  [NUM_PORTS-1:0]                booker_stats_event;
 
   hfg_booker dut (
       .clk                            (clk),
@@ -201,6 +202,7 @@ module hfg_booker_tb;
       .mode_booker_tail               (mode_booker_tail),
       .booker_mode_tail_ready         (booker_mode_tail_ready),
       .booker_mode_tail_drop          (booker_mode_tail_drop),
+      .booker_mode_tail_done          (booker_mode_tail_done),
       .time_booker_now                (time_booker_now),
       .time_booker_setup              (time_booker_setup),
       .time_booker_period             (time_booker_period),
@@ -264,7 +266,7 @@ module hfg_booker_tb;
   // Stimulus queues
   request_t       header_queue          [        $];
   longint         header_not_before     [        $];
-  request_t       tail_queue            [NUM_PORTS]    [$];
+  request_t       tail_queue            [NUM_PORTS]    [        $];
   bit             launch_stall          [NUM_PORTS];
   int unsigned    launch_ready_percent;
   int unsigned    release_ready_percent;
@@ -273,7 +275,7 @@ module hfg_booker_tb;
 
   // Reference model
   fine_t          next_free             [NUM_PORTS];
-  request_t       pending               [NUM_PORTS]    [$];
+  request_t       pending               [NUM_PORTS]    [        $];
   request_t       headers               [        $];
   longint         header_entry          [        $];
   longint         departure_cycle       [int unsigned];
@@ -282,6 +284,10 @@ module hfg_booker_tb;
   bit             taken_last            [NUM_PORTS];
   cell_t          taken_head            [NUM_PORTS];
   frame_len_t     taken_length          [NUM_PORTS];
+  port_t          taken_egress          [NUM_PORTS];
+  int             open_requests         [NUM_PORTS]    [NUM_PORTS];
+  int unsigned    reported_tails        [NUM_PORTS]    [NUM_PORTS];
+  int unsigned    departed_tails        [NUM_PORTS]    [NUM_PORTS];
   int unsigned    bookings;
   int unsigned    chained;
   int unsigned    grants;
@@ -297,8 +303,8 @@ module hfg_booker_tb;
   // Window model
   window_op_t     window_ops            [        $];
   int unsigned    window_spacing;
-  window_sequence sequences             [NUM_PORTS]    [$];
-  longint         sequence_from         [NUM_PORTS]    [$];
+  window_sequence sequences             [NUM_PORTS]    [        $];
+  longint         sequence_from         [NUM_PORTS]    [        $];
   int unsigned    refused_expected      [NUM_PORTS];
   int unsigned    refused_seen          [NUM_PORTS];
   int unsigned    gap_events            [NUM_PORTS];
@@ -1158,12 +1164,23 @@ module hfg_booker_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       check_result();
+      check_tail_reports();
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (booker_launch_valid[port] && launch_booker_ready[port]) begin
           if (booker_launch_departure[port].cut_through) begin
             check_header_departure(port, booker_launch_departure[port]);
           end else begin
             check_tail_departure(port, booker_launch_departure[port]);
+            departed_tails[port][booker_launch_departure[port].ingress]++;
+            if (departed_tails[port][booker_launch_departure[port].ingress] >
+                reported_tails[port][booker_launch_departure[port].ingress]) begin
+              fail($sformatf(
+                   "port %0d: departure of ingress %0d seq %0d before its booking report",
+                   port,
+                   booker_launch_departure[port].ingress,
+                   booker_launch_departure[port].seq
+                   ));
+            end
           end
         end
       end
@@ -1187,12 +1204,15 @@ module hfg_booker_tb;
             fail($sformatf("ingress %0d told of a drop with no request taken", ingress));
           end else begin
             check_release(taken_head[ingress], taken_length[ingress]);
+            open_requests[taken_egress[ingress]][ingress]--;
           end
         end
         taken_last[ingress] = mode_booker_tail_valid[ingress] && booker_mode_tail_ready[ingress];
         if (taken_last[ingress]) begin
           taken_head[ingress]   = mode_booker_tail[ingress].head_cell;
           taken_length[ingress] = mode_booker_tail[ingress].length;
+          taken_egress[ingress] = mode_booker_tail[ingress].egress;
+          open_requests[taken_egress[ingress]][ingress]++;
           accept_tail(ingress);
         end
       end
@@ -1203,6 +1223,34 @@ module hfg_booker_tb;
       $fatal(1, "watchdog: test did not finish in %0d cycles", CYCLE_LIMIT);
     end
   end
+
+  // Every tail request taken ends in exactly one intake drop or one booking report, which carries
+  // its ingress and comes from the calendar of its egress
+  task automatic check_tail_reports();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
+        if (booker_mode_tail_done[port][ingress]) begin
+          if (open_requests[port][ingress] <= 0) begin
+            fail($sformatf(
+                 "port %0d: booking report for ingress %0d with no request open", port, ingress));
+          end
+          open_requests[port][ingress]--;
+          reported_tails[port][ingress]++;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit tail_reports_closed();
+    bit closed;
+    closed = 1'b1;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
+        closed = closed && open_requests[port][ingress] == 0;
+      end
+    end
+    return closed;
+  endfunction
 
   // Helpers for the sequences
   // Sequences run between clock edges, so now() is LT of the cycle before a request is driven
@@ -1229,6 +1277,25 @@ module hfg_booker_tb;
     while (!idle() && waited < 20000) begin
       @(negedge clk);
       waited++;
+    end
+    // Give the report of a booking made in the last cycle its turn
+    for (int unsigned extra = 0; extra < 2 && idle() && !tail_reports_closed(); extra++) begin
+      @(negedge clk);
+    end
+    if (idle() && !tail_reports_closed()) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned ingress = 0; ingress < NUM_PORTS; ingress++) begin
+          if (open_requests[port][ingress] != 0) begin
+            fail($sformatf(
+                 "%s: port %0d has %0d requests of ingress %0d without a report",
+                 phase,
+                 port,
+                 open_requests[port][ingress],
+                 ingress
+                 ));
+          end
+        end
+      end
     end
     if (!idle()) begin
       fail($sformatf("%s: requests still outstanding after %0d cycles", phase, waited));
