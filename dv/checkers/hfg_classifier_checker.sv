@@ -256,6 +256,15 @@ module hfg_classifier_checker
     end
   end
 
+  // Keep the class table of the previous cycle
+  // A descriptor carries the class bits of the cycle before it, which is two cycles after its
+  // lookup slot.
+  class_entry_t [NUM_CLASSES-1:0] class_table_q;
+
+  always @(posedge clk) begin
+    class_table_q <= regs_class_config.class_table;
+  end
+
   // Note byte time changes and the commits that delay the sweep after them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -562,17 +571,17 @@ module hfg_classifier_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && class_mode_desc.hit |->
                    class_mode_desc.status.protect ==
-                   regs_class_config.class_table[class_mode_desc.traffic_class].protect &&
+                   class_table_q[class_mode_desc.traffic_class].protect &&
                    (!class_mode_desc.status.ct_allowed ||
                     (class_mode_desc.mode == FWD_CUT_THROUGH &&
-                     regs_class_config.class_table[class_mode_desc.traffic_class].cut_through)))
+                     class_table_q[class_mode_desc.traffic_class].cut_through)))
   else $error("port %0d status bits disagree with the class table", desc_port);
 
   a_status_rate :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    class_mode_desc_valid && class_mode_desc.hit && rate_settled &&
                    class_mode_desc.mode == FWD_CUT_THROUGH &&
-                   regs_class_config.class_table[class_mode_desc.traffic_class].cut_through |->
+                   class_table_q[class_mode_desc.traffic_class].cut_through |->
                    class_mode_desc.status.ct_allowed == expect_rate)
   else
     $error(

@@ -92,8 +92,10 @@ module hfg_launcher_checker
   int         intake_count_q;
   int         retire_count_q;
   logic       cut_through_q;
-  fine_time_t due_next_q;
-  fine_time_t due_present_q;
+  logic       presented_q;
+  fine_time_t due_q;
+  fine_time_t beat_due;
+  fine_time_t step_time_q;
   wide_t      now_previous_q;
   int         chunk_index_q;
   int         chunk_last_index;
@@ -126,13 +128,28 @@ module hfg_launcher_checker
       start_q <= start_wide_q[retire_count_q%QUEUE_DEPTH];
       cut_through_q <= head.cut_through;
     end
-    if (first_presented_q) begin
-      due_next_q <= fine(time_launch_lt) + beat_time;
-    end else if (go) begin
-      due_present_q <= due_next_q;
-      due_next_q <= due_next_q + beat_time;
+  end
+
+  // Track the due time of each presented beat
+  // The first beat is due at its own LT. Each later beat is due eight byte times after the beat
+  // before it, taken with the byte time of the cycle before that beat was presented.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      presented_q <= 1'b0;
+    end else begin
+      presented_q <= launch || go;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (launch || go) step_time_q <= beat_time;
+  end
+
+  always_ff @(posedge clk) begin
+    if (presented_q) due_q <= beat_due + step_time_q;
+  end
+
+  assign beat_due = first_presented_q ? fine(time_launch_lt) : due_q;
 
   // Starts of the departures taken, placed on the unwrapped time when they arrive
   always_ff @(posedge clk or negedge rst_n) begin
@@ -232,13 +249,16 @@ module hfg_launcher_checker
   a_launch_with_head :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch |-> head_valid);
 
-  // Follower beats of a cut-through frame keep their pacing
+  // No follower beat of a cut-through frame before its due time
   a_pacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
-      go
-  ) && cut_through_q |-> fine(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      presented_q && !first_presented_q && cut_through_q |-> fine(
       time_launch_lt
-  ) >= due_present_q);
+  ) >= due_q)
+  else
+    $error(
+        "cut-through beat presented at LT %0h, before its due time %0h", fine(time_launch_lt), due_q
+    );
 
   // Chunks of a stored frame end exactly at its last chunk
   a_chunk_last :

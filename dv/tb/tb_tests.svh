@@ -49,6 +49,7 @@ class tb_tests;
         run_traffic(name, found);
         if (!found) run_cover(name, found);
         if (!found) run_order(name, found);
+        if (!found) run_edges(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
@@ -565,4 +566,5 @@ class tb_tests;
   `include "tb_tests_targets.svh"
   `include "tb_tests_pon.svh"
   `include "tb_tests_order.svh"
+  `include "tb_tests_edges.svh"
 endclass
