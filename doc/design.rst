@@ -42,7 +42,7 @@ Units
    * - mode selector
      - ``hfg_mode_select``
      - admission, cut-through requests, header decisions, tail outcomes, tail requests, releases
-     - eight frame contexts and 18 dropped lists per ingress port, release queue RAM
+     - 16 frame contexts and 25 dropped lists per ingress port, release queue RAM
    * - egress slot booker
      - ``hfg_booker``
      - one calendar per port, window tables and trackers, release arbitration
@@ -166,9 +166,9 @@ RX admission
 ``hfg_rx_admit`` sits between the RX ports and both the classifier and the cell buffer. For each
 port it follows the frame boundaries of the accepted beats and counts the frames in flight. At a
 first beat it admits the frame if fewer than eight are in flight, and that decision holds for every
-beat of the frame. The count rises with an admitted first beat. It falls with
-``mode_admit_context_free``, which the mode selector pulses in the cycle after it takes a tail
-record, and with ``class_buffer_runt``. The decision reads only a registered room flag, so
+beat of the frame. The count rises with an admitted first beat. It falls with the credit, which a shift register of
+the unit gives ``H - 1`` cycles after the last beat of a frame with a key whatever the buffer
+does, and with ``class_buffer_runt``. The decision reads only a registered room flag, so
 admission adds a gate and no register to the RX path, and the cut-through latency stays at
 23 cycles (``make test TESTS=top_latency``). A refused frame is reported as ``admit_drop`` one
 cycle after its first beat. The parser still sees its beats for ``RX_FRAMES``, ``RX_BYTES`` and
@@ -179,8 +179,15 @@ reset is asserted, and it clears the FCS error flag of every beat but the last b
 classifier and the cell buffer see it. ``hfg_top`` therefore holds only instances and wiring, and
 every gate of the block is in a unit that layout places and routes.
 
-Every per-frame store between RX and the tail outcome holds a subset of the frames in flight, so
-eight frames bound all of them:
+A frame can still wait for its last cell or its tail record after it leaves flight. Its last chunk
+is staged two cycles after the last beat and written in its bank's next slot, at most ``2P`` cycles
+later, or one slot later still when the spare cell is missing at that slot while the free list
+counts a cell. The result, the tail record and its take follow within three cycles, and a record
+waits at most ``N - 1`` cycles for the request ahead of it. That is at most 49, 41 and 38 cycles
+after the last beat in the large, small and formal builds, within the ``2H - 3`` (157, 93 and 45)
+that the specification states. A frame that left flight in cycle ``c`` and still holds a store in
+cycle ``t`` was in flight in cycle ``t - H + 1``, so at most eight such frames share a port's stores
+with the eight in flight:
 
 .. list-table::
    :header-rows: 1
@@ -190,10 +197,10 @@ eight frames bound all of them:
      - Depth
    * - mode selector frame contexts
      - from descriptor to tail record taken
-     - 8
+     - 16
    * - staging frame table and writer results
      - from first beat to tail record
-     - 8
+     - 16
    * - header records and waiting overflow frames
      - from key to descriptor (record) or lookup slot (overflow frame)
      - 4 records, overflow count up to 15
@@ -242,20 +249,28 @@ header request leaves one cycle later. Every frame, asked or not, then runs thro
 decision pipeline that meets the header result at stage five, so every frame is decided exactly
 five cycles after its descriptor and the cell buffer gets its header decisions in frame order.
 
-Each ingress port keeps eight frame contexts from the descriptor to the tail record. Admission at
-RX lets at most eight frames of a port be in flight from the first beat to the tail outcome, so a
-context queue can never overflow, and the checker asserts that no descriptor finds its queue full.
+Each ingress port keeps 16 frame contexts from the descriptor to the tail record, which covers the
+eight frames in flight and the eight that can still wait for their tail record (see RX admission),
+and the checker asserts that no descriptor finds its queue full.
 Descriptors and tail records of a port both come in frame order, so a tail record is paired with
 the oldest context without a compare, and the checker asserts that their ``seq`` values agree. In
-the cycle after a tail record is taken, ``mode_admit_context_free`` returns the frame's credit to
-admission. Tail records are taken at most one per port per cycle, so the credit is a single pulse.
+the cycle after a tail record is taken, ``mode_admit_context_free`` pulses. Admission does not wait
+for it, and its bound checker asserts that the pulse comes at most ``H - 1`` cycles after the
+frame's credit.
 
 The tail stage chooses the outcome, first reason first, and either sends a tail request with the
 exact length and ``earliest = tail + sf_latency`` or drops the frame. Each port has one tail
 request register. The booker takes every request within one round of the ingress ports and drops a
 frame itself when its queue is full, so a frame held for a full or stalled egress never holds the
-frames behind it. The context queue also records, per egress, whether an earlier frame still heads
-for a store-and-forward booking, which blocks a cut-through request that could overtake it.
+frames behind it. The mode selector counts the forwarded frames of each ingress to each egress from the descriptor
+until their cut-through grant, their drop at the tail or at the calendar's intake, or the
+calendar's report that their tail request was booked or dropped for want of a gap. A cut-through
+request is sent only while the count of its ingress and egress is zero. Each count is a 7-bit
+register, and the decision reads a registered flag that the count is not zero plus a compare with
+the frame of the previous descriptor, which is counted a cycle later. A granted frame leaves the
+count one cycle after its result, while its ingress still has a request outstanding, and each
+calendar registers its report, so a booking ends the wait two cycles after it is made, when the
+calendar's next-free time already holds it.
 
 Release of dropped frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -272,7 +287,7 @@ must go back to the free list passes through ``hfg_mode_release``:
   the cycle after it took the request, and the mode selector releases the list that it kept from
   that request.
 
-Each ingress port has its own list of 18 entries in flops, which takes up to two lists per cycle
+Each ingress port has its own list of 25 entries in flops, which takes up to two lists per cycle
 (an intake drop ahead of a tail drop). A merge moves one list per cycle, round-robin over the
 ports, into one release queue, and a release register hands the oldest list to the drop walker.
 The calendars keep no dropped frames, and their intake never stops. Only a no-gap drop goes
@@ -285,14 +300,14 @@ head cell, so the queue can never hold more lists than there are cells, and the 
 ready. The checker asserts that the merge never finds the queue full.
 
 The per-port lists are sized by admission. A frame of a port pushes at most one list, at its tail
-record, while it is in flight, or at most ``N + 1`` cycles later at the calendar intake. A frame
-that pushes in a window of ``W`` cycles is therefore in flight somewhere in the ``W + N + 1``
-cycles that end with the window. At most eight frames are in flight at the start of those cycles,
-and admission lets at most eight frames start in any ``H = 8 x N + 8`` cycles, so the port pushes
-at most ``8 + 8 x ceil((W + N + 1) / H)`` lists in the window. The merge takes a list of a waiting
-port at least every ``N`` cycles, faster than admission lets lists arrive, and the largest backlog
-over all ``W`` is 17 lists in the large build, 16 in the small one and 13 in the formal one. The
-checker follows each port's lists in a model and asserts the bound of 17.
+record, at most ``H - 2`` cycles after it leaves flight, or at most ``N + 1`` cycles later at the
+calendar intake. A frame that pushes in a window of ``W`` cycles is therefore in flight somewhere
+in the ``W + N + H - 1`` cycles that end with the window. At most eight frames are in flight at the
+start of those cycles, and admission lets at most eight frames start in any ``H = 8 x N + 8``
+cycles, so the port pushes at most ``8 + 8 x ceil((W + N + H - 1) / H)`` lists in the window. The
+merge takes a list of a waiting port at least every ``N`` cycles, and the largest backlog over all
+``W`` is 24 lists in every build. The checker follows each port's lists in a model and asserts the
+bound of 24.
 
 The walker takes lists from this register and from the booker's, round-robin. The free list takes
 one release per cycle, round-robin over the cell readers and the walker, so a walker that has a
@@ -384,7 +399,7 @@ all its beats or is discarding.
 The writer starts a frame in the first bank it owns once the frame's first chunk is staged, and
 then writes one chunk per step. It writes speculatively, before the header decision. It keeps one
 spare cell allocated ahead of need, which becomes the head of the next frame or the next cell of
-the current one, and writes the link from the previous cell when it takes it. A frame table of 8
+the current one, and writes the link from the previous cell when it takes it. A frame table of 16
 entries per port holds each frame's result until its decision and tail are known, and the tail
 record leaves once the writer's link writes are done. The writer stops storing a frame on a
 cut-through decision, a staging overflow, an empty free list or a 301st chunk, and its tail record
@@ -592,16 +607,15 @@ These arrays stay in flops (widths of the large build):
      - Bits
      - Reason
    * - frame contexts, per ingress port
-     - 8 x 149
-     - below 4,096 bits, and every entry's egress and state are read in each cycle to block a
-       cut-through request that could overtake an earlier frame
+     - 16 x 149
+     - below 4,096 bits, and the head entry is read in every cycle without a RAM access
    * - front and waiting entry of each request queue, and with the pair to write of each
        departure queue
      - 3 x 320, or 5 x 267
      - the head is read in every cycle without a RAM access, and an entry waits for its partner
        before a pair is written
    * - dropped lists, per ingress port
-     - 18 x 25
+     - 25 x 25
      - below 4,096 bits, and two lists can be written in one cycle
    * - age marks, per request queue
      - 32 x 2
@@ -898,7 +912,13 @@ every top-level test checks the properties at the large and small sizes.
      - Every frame is forwarded or dropped exactly once (mode selector and booker)
      - Bounded, 15 cycles from reset
      - smtbmc yices
-     - 116
+     - 94
+   * - ``frame_once/order``
+     - No cut-through offer while an earlier frame of the ingress and egress waits for its booking
+       (mode selector and booker)
+     - Bounded, 15 cycles from reset
+     - smtbmc yices
+     - 186
 
 The seconds are those of ``make formal`` with eight proofs at a time on the build machine with
 little other load. Under full load from other jobs the same proofs took two to five times as long.
@@ -970,10 +990,15 @@ grant, a tail request or a drop, and only after its descriptor, and the booker m
 request that it took in exactly one booking or drop. The proof is bounded at 15 cycles from reset.
 Descriptors may come from cycle 5 on, so the bound holds a watched frame whose descriptor, decision
 five stages later, tail record and booking or drop all fall inside it, behind up to seven other
-frames of its ingress port, which fills its context queue. The bound does not reach a sequence
+frames of its ingress port. The bound does not reach a sequence
 number used a second time on one port (after 32 frames), nor booker queues that take longer than
 15 cycles to fill. For the mode selector these states are covered by ``frame_once/mode``, and for
 the booker only by the simulator checkers.
+
+``frame_once/order`` runs the same harness to the same depth. It follows the watched frame from a
+descriptor that forwards it until its grant, its drop or its booking, and asserts that no later
+frame of the same ingress to the same egress is offered for cut-through meanwhile. It is a proof of
+its own because together with the outcome properties it takes several times as long to solve.
 
 Booker harness
 ~~~~~~~~~~~~~~

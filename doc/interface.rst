@@ -446,7 +446,12 @@ depends only on its last beat, accepted in cycle ``L``, and on whether it is a r
 
 The hold ``H`` is ``8 x N + 8`` cycles (80, 48 and 24 in the large, small and formal builds). The
 count that decides a first beat in cycle ``t`` holds every frame of the port that is in flight in
-cycle ``t`` by this table. Reset ends the flight of every frame.
+cycle ``t`` by this table, however long the buffer, the free list or a calendar keeps the frame
+afterwards. Reset ends the flight of every frame.
+
+A frame that has left flight can still wait for its last cell or its tail record. Its tail record
+is taken at most ``H - 2`` cycles after its last cycle in flight, by cycle ``L + 2H - 3`` (157, 93
+and 45 cycles after the last beat in the large, small and formal builds).
 
 A frame that finds eight frames in flight is refused and ignored whole. It gets no sequence number,
 no lookup and no cell, it is never in flight, and it is counted once in ``ADMIT_DROP``, one cycle
@@ -615,6 +620,10 @@ cut-through only if all of these hold:
   booking,
 * no earlier cut-through request of the same ingress is still unanswered.
 
+An earlier frame stored at its header waits until its calendar books its tail request or drops it,
+and a frame dropped at its tail waits until its tail record is decided. A frame dropped at its
+header never waits.
+
 ``PORT_CTRL.enable`` and ``PROTECTED_RESERVE`` are sampled when the frame is decided. A frame takes
 ``CLASS_TABLE`` as it stands two cycles after its lookup slot, the cycle before its descriptor. Frames already
 booked to a port that you then disable are still sent. The enable bit acts on the egress side only,
@@ -654,7 +663,7 @@ cycles after it arrived.
 
 The launcher follows the frame on the ingress tap. The first beat is due at ``L``, LT of the cycle
 in which it is presented, and beat ``n`` (``n`` >= 1) is due ``8 x B'`` after the due time of beat
-``n - 1``, with ``B'`` the egress scaled byte time as it is when beat ``n - 1`` is presented. Beat
+``n - 1``, with ``B'`` the egress scaled byte time of the cycle before beat ``n - 1`` is presented. Beat
 ``n`` is presented no earlier than the first cycle whose LT is at least its due time, rounded up to
 2^-24 ns. It is also held until the beat behind it has reached the launcher, or it
 is known to end the frame. A frame with its rate bit set, from a MAC that delivers at its line
@@ -791,7 +800,8 @@ next-free time, the end carries the next-free time's residue below 2^-24 ns, so 
 rounding however long the chain.
 
 A cut-through booking starts at its departure and ends at
-``departure + (MAX_LEN + overhead) x B'``.
+``departure + (MAX_LEN + overhead) x B'``, with ``B'`` and the overhead of the cycles given above for
+a header request.
 
 Whenever the next-free time falls behind the current time, the calendar advances it to the current
 time with a zero residue. This is checked in every cycle, on idle ports too, so a port idle for
@@ -833,8 +843,8 @@ A header request is granted only if all of these hold:
 
 A header request that fails one of these, or is not taken within its two cycles, is refused. The
 mode selector sends no cut-through request while an earlier frame of the same ingress to the same
-egress waits for its store-and-forward booking, and the calendar refuses one while a tail request
-of its class is pending, so frames of one flow never overtake each other.
+egress waits for its store-and-forward booking (see Mode selection), so frames of one ingress to
+one egress never overtake each other, whatever their classes.
 
 ``CT_LATENCY`` is clamped. A write below the minimum stores the minimum without error.
 
@@ -1042,8 +1052,9 @@ commit reaches it, because at most 133 bookings (128 queued, four in the launche
 can lie ahead of LT. At 25GbE with the reset registers and a full table this is a lead of 410 us
 from the commit, so give the first new window a lead of at least 410 us plus the guard band, and
 keep ``T`` less than 2^25 ns ahead of LT. A shorter lead is accepted whenever the port's bookings
-leave room. A change of ``GUARD_BAND`` applies to windows that the calendar reads afterwards, at
-most three windows later.
+leave room. Each window keeps the ``GUARD_BAND`` that was in force when the calendar read it, so
+a change applies to the windows read after the PREADY of the write, and from the fourth window on
+at the latest.
 
 A best-effort booking ``[start, end)`` passes the window test when, for the first window ``[a, b)``
 with ``b > start``,
@@ -1374,8 +1385,9 @@ can. This adds wait states to three writes:
 A refused write has two wait states, like any other register access, except a ``WINDOW_COMMIT``
 whose base time is out of range, which is refused when its conversion ends.
 
-PSTRB selects the bytes that a write changes. Bytes whose strobe is low keep their value, and a
-command or W1C bit acts only when its byte strobe is high.
+PSTRB selects the bytes that a write changes. Bytes whose strobe is low keep their value, which
+for ``TIME_INCR_FRAC`` and ``PORT_BYTE_TIME_LO`` is the staged value, not the active value that a
+read returns. A command or W1C bit acts only when its byte strobe is high.
 
 PSLVERR is set, nothing is written and the read data is zero for:
 
