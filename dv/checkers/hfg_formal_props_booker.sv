@@ -25,9 +25,28 @@ module hfg_formal_props_booker
 
   typedef logic [PORT_W+SEQ_W-1:0] tag_t;
 
+  // Byte time and overhead that a booking is measured with
+  typedef struct packed {
+    byte_time_t            length_byte_time;
+    logic [OVERHEAD_W-1:0] overhead;
+    byte_time_t            overhead_byte_time;
+  } rate_t;
+
+  // Settings of the cycle before
+  byte_time_t [NUM_PORTS-1:0] byte_time_q;
+  logic [NUM_PORTS-1:0][OVERHEAD_W-1:0] overhead_q;
+
   // Header requests of the last cycles, for the cut-through starts
   logic      [HEADER_STAGES-1:0]      header_valid_q;
   book_req_t [HEADER_STAGES-1:0]      header_q;
+  rate_t     [HEADER_STAGES-1:0]      header_rate_q;
+  rate_t                              header_rate;
+
+  // Tail requests taken in the cycle before, with the rate of the cycle after the take
+  logic      [    NUM_PORTS-1:0]      taken_q;
+  book_req_t [    NUM_PORTS-1:0]      taken_request_q;
+  rate_t     [         TAGS-1:0]      tail_rate_q;
+  logic      [         TAGS-1:0]      tail_mixed_q;
 
   // Tail requests taken and not yet booked or dropped, counted by tag because a unit testbench
   // may reuse a sequence number while an earlier request with it is still open
@@ -46,6 +65,26 @@ module hfg_formal_props_booker
     return {ingress, seq};
   endfunction
 
+  // Keep the byte times and overheads of the cycle before
+  always_ff @(posedge clk) begin
+    byte_time_q <= time_booker_byte_time;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      overhead_q[port] <= regs_booker_config.port[port].overhead;
+    end
+  end
+
+  // Take the length by the byte time of the arrival cycle, the overhead as of the cycle before
+  always_comb begin
+    header_rate = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (mode_booker_header.egress == port_t'(port)) begin
+        header_rate.length_byte_time = time_booker_byte_time[port];
+        header_rate.overhead = overhead_q[port];
+        header_rate.overhead_byte_time = byte_time_q[port];
+      end
+    end
+  end
+
   // Shift the header requests along
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,6 +96,7 @@ module hfg_formal_props_booker
 
   always_ff @(posedge clk) begin
     header_q <= {header_q[HEADER_STAGES-2:0], mode_booker_header};
+    header_rate_q <= {header_rate_q[HEADER_STAGES-2:0], header_rate};
   end
 
   // Open and close tail requests by ingress port and sequence number
@@ -109,6 +149,48 @@ module hfg_formal_props_booker
     end
   end
 
+  // Give each tail request the byte time and overhead of the cycle after its take
+  // Two open requests with one tag that were taken at different rates leave the tag's rate
+  // unknown, so such a tag is not measured until it closes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= tail_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_request_q <= mode_booker_tail;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_mixed_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (tail_open_q[tag] == '0) begin
+          tail_mixed_q[tag] <= 1'b0;
+        end
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (taken_q[port]) begin
+          automatic tag_t tag = tag_of(taken_request_q[port].ingress, taken_request_q[port].seq);
+          automatic port_t egress = taken_request_q[port].egress;
+          automatic rate_t rate = '{
+              length_byte_time: time_booker_byte_time[egress],
+              overhead: regs_booker_config.port[egress].overhead,
+              overhead_byte_time: time_booker_byte_time[egress]
+          };
+          tail_rate_q[tag] <= rate;
+          if (tail_clash_q[tag] && tail_rate_q[tag] != rate) begin
+            tail_mixed_q[tag] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Bookings of each egress port, taken where the calendar writes its departure queue
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic                   push;
@@ -120,11 +202,13 @@ module hfg_formal_props_booker
     book_req_t              dropped;
     logic                   booked_q;
     bt_t                    end_q;
-    logic                   byte_time_moved_q;
+    rate_t                  rate;
+    logic                   rate_known;
     logic       [END_W-1:0] frame_time;
     logic       [END_W-1:0] span;
     logic                   header_found;
     bt_t                    header_earliest;
+    rate_t                  header_found_rate;
 
     assign push = g_calendar[port].calendar.push;
     assign book_tail = g_calendar[port].calendar.book_tail;
@@ -156,17 +240,11 @@ module hfg_formal_props_booker
       end
     end
 
-    // Note a byte time change, after which the duration of a queued request is not known here
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        byte_time_moved_q <= 1'b0;
-      end else if (time_booker_byte_time[port] != $past(time_booker_byte_time[port])) begin
-        byte_time_moved_q <= 1'b1;
-      end
-    end
-
-    assign frame_time = END_W'((END_W'(departure.length) + END_W'(
-        regs_booker_config.port[port].overhead)) * END_W'(time_booker_byte_time[port]));
+    // Measure the frame at the rate its request was taken with
+    assign rate = book_tail ? tail_rate_q[tail_book_tag[port]] : header_found_rate;
+    assign rate_known = book_tail ? !tail_mixed_q[tail_book_tag[port]] : header_found;
+    assign frame_time = END_W'(END_W'(departure.length) * END_W'(rate.length_byte_time) +
+                               END_W'(rate.overhead) * END_W'(rate.overhead_byte_time));
 
     // Measure the booking from its start, over the booking width only
     assign span = (finish - (END_W'(departure.start) << RESIDUE_W)) &
@@ -176,11 +254,13 @@ module hfg_formal_props_booker
     always_comb begin
       header_found = 1'b0;
       header_earliest = '0;
+      header_found_rate = '0;
       for (int unsigned stage = 0; stage < HEADER_STAGES; stage++) begin
         if (header_valid_q[stage] && header_q[stage].ingress == departure.ingress &&
             header_q[stage].seq == departure.seq && header_q[stage].egress == port_t'(port)) begin
           header_found = 1'b1;
           header_earliest = header_q[stage].earliest;
+          header_found_rate = header_rate_q[stage];
         end
       end
     end
@@ -204,7 +284,7 @@ module hfg_formal_props_booker
 
     booking_covers_frame :
     assert property (@(posedge clk) disable iff (!rst_n)
-        push && !byte_time_moved_q |-> span >= frame_time &&
+        push && rate_known |-> span >= frame_time &&
         span < frame_time + (END_W'(1) << RESIDUE_W))
     else $error("port %0d: booking end %h does not cover its frame", port, $sampled(finish));
 

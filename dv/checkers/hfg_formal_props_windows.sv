@@ -28,6 +28,27 @@ module hfg_formal_props_windows
 
   localparam int unsigned BOOK_W = BOOK_NS_W + BT_FRAC_W;
 
+  // Windows read last, each with the guard band and period it was read with: the three the
+  // tracker holds and one it may have passed while a step was under way
+  localparam int unsigned READS = 4;
+
+  typedef struct {
+    bit     valid[READS];
+    bt_t    start[READS];
+    longint guard[READS];
+  } reads_t;
+
+  // Return the guard of the window starting at a time: the one it was read with, or the one
+  // in force when it was not read lately
+  function automatic longint guard_of(reads_t reads, bt_t start, longint guard_now);
+    for (int unsigned index = 0; index < READS; index++) begin
+      if (reads.valid[index] && distance(reads.start[index], start) == 0) begin
+        return reads.guard[index];
+      end
+    end
+    return guard_now;
+  endfunction
+
   // Signed distance from b to a in booking time, wrap-aware over the booking width
   function automatic longint distance(bt_t a, bt_t b);
     longint difference;
@@ -47,14 +68,15 @@ module hfg_formal_props_windows
 
   // Return 1 when the booking [start, finish) keeps clear of every window of the table that
   // counts: all of them, or those starting before the switch time when limit is set
-  function automatic bit clear_of(table_t windows, bt_t start, bt_t finish, longint guard,
-                                  bit limit, bt_t switch_time);
+  function automatic bit clear_of(table_t windows, bt_t start, bt_t finish, reads_t reads,
+                                  longint guard_now, bit limit, bt_t switch_time);
     longint offset;
     longint first;
     longint window_start;
     longint window_stop;
     longint start_at;
     longint finish_at;
+    longint guard;
     if (!windows.valid || windows.count == 0 || windows.cycle == 0) begin
       return 1'b1;
     end
@@ -67,6 +89,7 @@ module hfg_formal_props_windows
           offset = cycle * windows.cycle;
           window_start = offset + longint'(windows.entry[index].start) * BT_NS;
           window_stop = offset + longint'(windows.entry[index].stop) * BT_NS;
+          guard = guard_of(reads, bt_t'(windows.base + window_start), guard_now);
           if (!limit || window_start < distance(switch_time, bt_t'(windows.base))) begin
             if (!(finish_at <= window_start - guard || start_at >= window_stop)) begin
               return 1'b0;
@@ -89,6 +112,9 @@ module hfg_formal_props_windows
     fine_t         finish;
     bt_t           finish_bt;
     longint        guard;
+    longint        guard_q;
+    longint        guard_read_q;
+    reads_t        reads_q;
     bit            clear;
 
     // Keep the admin entries, the table asked for and the tables in force
@@ -124,10 +150,36 @@ module hfg_formal_props_windows
     assign guard = longint'(latency_to_bt(
         regs_booker_config.guard_band
     )) + longint'(time_booker_period);
+
+    // Note the guard band and period of each window as the tracker reads it, which it takes
+    // from the settings of two cycles before the entry arrives
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        guard_q <= 0;
+        guard_read_q <= 0;
+        for (int unsigned index = 0; index < READS; index++) begin
+          reads_q.valid[index] <= 1'b0;
+        end
+      end else begin
+        guard_q <= guard;
+        guard_read_q <= guard_q;
+        if (g_calendar[port].window_tracker.fetch_keep) begin
+          for (int unsigned index = 1; index < READS; index++) begin
+            reads_q.valid[index] <= reads_q.valid[index-1];
+            reads_q.start[index] <= reads_q.start[index-1];
+            reads_q.guard[index] <= reads_q.guard[index-1];
+          end
+          reads_q.valid[0] <= 1'b1;
+          reads_q.start[0] <= g_calendar[port].window_tracker.fetched.start;
+          reads_q.guard[0] <= guard_read_q;
+        end
+      end
+    end
+
     assign clear = clear_of(
-        new_q, departure.start, finish_bt, guard, 1'b0, '0
+        new_q, departure.start, finish_bt, reads_q, guard, 1'b0, '0
     ) && clear_of(
-        old_q, departure.start, finish_bt, guard, new_q.valid, bt_t'(new_q.base)
+        old_q, departure.start, finish_bt, reads_q, guard, new_q.valid, bt_t'(new_q.base)
     );
 
     // No best-effort frame enters a guarded window

@@ -50,6 +50,7 @@ class tb_tests;
         if (!found) run_cover(name, found);
         if (!found) run_order(name, found);
         if (!found) run_edges(name, found);
+        if (!found) run_bounds(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
@@ -567,4 +568,5 @@ class tb_tests;
   `include "tb_tests_pon.svh"
   `include "tb_tests_order.svh"
   `include "tb_tests_edges.svh"
+  `include "tb_tests_bounds.svh"
 endclass
