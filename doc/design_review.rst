@@ -4,8 +4,9 @@ Design review
 The architecture was checked against concrete failing cases before the RTL was written. Cases 1 to
 10 come from that check, cases 11 to 15 from a second reading of the plan, cases 16 to 25 from a
 reading of the RTL, cases 26 to 30 from a reading of the time base, the aging and the testbench
-model, case 31 from the tests written for the cover points, and case 32 from the synthesis of the
-small build. Each row gives the failing case, its severity, the fix now in the design (or the
+model, case 31 from the tests written for the cover points, case 32 from the synthesis of the
+small build, cases 33 to 36 from tests written from the specification and from a reading of the
+layout constraints, and cases 37 to 42 from bound checker assertions that fired on legal input. Each row gives the failing case, its severity, the fix now in the design (or the
 reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list``.
 
 .. list-table::
@@ -314,3 +315,96 @@ reason for none) and the test or run that covers it. Test names are those of ``d
        the prefix adder of the launcher's time compares. The cycle of every launch is unchanged.
      - ``make synth BUILD=small`` (met with 16 ps to spare, the latest path now in the time base);
        ``launcher_unit`` and the top-level launcher tests
+   * - 33
+     - A protected cut-through frame overtook an earlier best-effort frame of its ingress and
+       egress. The mode selector saw the earlier frame only while its context or tail request
+       register held it, and the calendar refused a header only while a tail request of the
+       header's own class was pending. With ``CLASS_TABLE`` 0x8180, a 100-byte class 0 frame
+       stored behind a booking left in cycle 5,200 while a 64-byte class 7 frame of the same
+       ingress and egress, decided in cycle 5,137, left in cycle 5,155.
+     - serious
+     - The mode selector counts the forwarded frames of each ingress and egress from the
+       descriptor to their grant, their drop, or the calendar's report that their tail request was
+       booked or dropped for want of a gap, and offers cut-through only while the count is zero.
+       The decision reads a registered flag.
+     - ``top_ct_behind_stored``, ``small_ct_behind_stored``, ``top_tx_stall``; the assertion
+       ``offer_behind_stored`` in every top-level test; ``frame_once/order``; ``booker_unit``
+   * - 34
+     - Formal build, protected traffic to a slow egress with the free list near empty. A last chunk
+       missed its bank slot for want of a spare cell, so the frame's context, and with it the
+       admission credit, came 16 cycles after ``L + H - 1``. A first beat that met eight counted
+       frames would have been refused against the specification.
+     - serious
+     - The credit comes from the hold alone. A tail record is taken at most ``H - 2`` cycles
+       after its frame leaves flight, so frame contexts and the staging frame table hold 16 frames
+       per port and the dropped lists 25. The admission checker asserts the credit cycle and the
+       bound.
+     - ``formal_admit_hold``, ``top_admit_hold``, ``rx_admit_unit`` (contexts freed late on
+       purpose), ``cell_buffer_late_tails``; the admission checker in every top-level test
+   * - 35
+     - ``TIME_INCR_FRAC`` written 0x0000_005D, 0x0000_5C00 and 0x005B_0000 with PSTRB 0001, 0010
+       and 0100 after reset, then ``TIME_INCR_NS`` = 2, gave the increment 2 ns + 0x5A5B_5A5A
+       instead of 0x5A5B_5C5D, because each write merged its bytes into the active value.
+       ``PORT_BYTE_TIME_LO`` had the same fault.
+     - moderate
+     - A write of either held word merges its strobed bytes into the held word. No value of a held
+       word is refused, so its enable skips the value checks.
+     - ``regs_byte_lanes``; ``make synth UNIT=hfg_regs``
+   * - 36
+     - In layout each unit but the synchronizer takes ``rst_n`` from the synchronizer, yet the
+       constraints made it a false path in every unit, so no routed run timed recovery or removal
+       at any register with an asynchronous reset, nor the synchronous uses of the reset such as
+       ``rx_tready``.
+     - serious
+     - ``rst_n`` is a false path only where it is the raw pin (``hfg_top`` and
+       ``hfg_reset_sync``). Elsewhere it has the interface budget as an input, recovery and removal
+       are timed from the clock tree on, and the layout check fails on a negative or missing
+       recovery or removal figure at either corner.
+     - ``make pnr`` for every unit (README layout table)
+   * - 37
+     - With ``TIME_INCR_NS`` = 15, ``TIME_INCR_FRAC`` = 0xFFFF_FFFF and ``TIME_FREQ`` = 1, the time
+       base checker's bound on the LT advance fired, because a truncated advance reaches 2^36 at
+       2^-32 ns once the increment exceeds 2^44 - 256 and the bits below carry.
+     - moderate
+     - The bound is 2^36, and LT must still advance in every cycle.
+     - ``regs_incr_limit``
+   * - 38
+     - At +200 ppm a ToD load made the checker's comparison of the ToD and LT advances fire,
+       because a load clears the ToD bits below 2^-32 ns while LT keeps its own.
+     - moderate
+     - The checker follows the offset between the low bits of LT and of the ToD, which a load sets
+       and a step keeps, and demands equal advances while it is zero and one LSB at most otherwise.
+     - ``regs_tod_load_trimmed``
+   * - 39
+     - ``booking_covers_frame`` fired in the cycle in which the scaled byte times switch, for a
+       booking made with the previous ``B'``, and for a 71-byte frame booked with 20 bytes of
+       overhead and measured with 24 after ``PORT_CTRL.overhead`` was rewritten. After the first
+       byte time change it checked nothing more on that port.
+     - moderate
+     - The property measures each booking with ``B'`` and the overhead of the cycles that the
+       specification gives under Booking rules, and still demands a booking at least that long.
+     - ``top_booking_freq_change``, ``top_booking_overhead_change``, ``top_correction``
+   * - 40
+     - With an egress byte time of 0.884 x 0.32 ns, beat 1 of a cut-through frame can leave in the
+       cycle after the launch, and ``a_pacing`` then compared it with a due time never written.
+     - moderate
+     - The checker follows the due time of every presented beat from the beat before it, with
+       the byte time of the cycle before that beat was presented.
+     - ``top_ct_fast_egress``
+   * - 41
+     - With ``CLASS_TABLE`` rewritten under cut-through traffic, ``a_status_class`` and
+       ``a_status_rate`` compared a descriptor with the table of the descriptor cycle, while a
+       frame takes the table of the cycle before.
+     - moderate
+     - Both assertions compare with the table of the cycle before the descriptor.
+     - ``top_class_table_toggle``
+   * - 42
+     - ``GUARD_BAND`` raised from 0 to 300 ns 200 cycles after a commit of three windows, then a
+       200-byte best-effort booking that ends 150 ns before the first window.
+       ``best_effort_clear_of_windows`` judged it with the new band, although the calendar had
+       read that window before the change.
+     - moderate
+     - The property notes the guard band and period of each window as the tracker reads it, and
+       tests each window with its own. Windows read after a change, every window from the fourth
+       on among them, are held to the new band.
+     - ``top_guard_band_change``, ``top_window_switch``, ``top_window_jumbo``, ``windows_unit``

@@ -54,7 +54,8 @@ tests in its row. The cover points are described under Cover points.
      - ``top_drops``, ``small_drops``, ``top_runts``, ``top_reserve``, ``top_no_cell``
      - ``drop_*``, ``outcome_*``
    * - Admission of at most eight frames in flight (Admission)
-     - ``top_runts``, ``rx_admit_unit``, ``top_admit_fill``, ``top_drop_storm``
+     - ``top_runts``, ``rx_admit_unit``, ``top_admit_fill``, ``top_drop_storm``,
+       ``formal_admit_hold``, ``top_admit_hold``, ``cell_buffer_late_tails``
      - ``drop_admit``
    * - Parsing of tags, EtherType and PTP event messages (Parsing)
      - ``top_sf_pair``, ``top_correction``, ``top_sync_load``
@@ -63,16 +64,23 @@ tests in its row. The cover points are described under Cover points.
      - ``top_flow_commit``, ``top_flow_key_commit``, ``small_flow_commit``
      - ``drop_lookup_miss``
    * - Mode selection and the protected reserve (Mode selection)
-     - ``top_reserve``, ``top_drops``
+     - ``top_reserve``, ``top_drops``, ``top_class_table_toggle``
      - ``drop_reserve``, ``drop_disabled``
+   * - No cut-through offer behind a frame of the same ingress and egress that waits for its
+       booking (Mode selection)
+     - ``top_ct_behind_stored``, ``small_ct_behind_stored``, ``top_tx_stall``, every top-level test
+       through ``offer_behind_stored``, ``booker_unit``
+     -
    * - Booking rules, requests and grants (Booking)
-     - ``booker_unit``, ``top_five_to_one``, ``top_random_1``
+     - ``booker_unit``, ``top_five_to_one``, ``top_random_1``, ``top_booking_freq_change``,
+       ``top_booking_overhead_change``
      - ``ct_five_to_one``
    * - Request and departure queues (Queues)
      - ``top_tx_stall``, ``booker_unit``
      - ``full_*``, ``drop_queue_full``
    * - Protected windows, guard band and deferral (Protected windows)
-     - ``top_window_jumbo``, ``top_latency_windows``, ``small_latency_windows``, ``windows_unit``
+     - ``top_window_jumbo``, ``top_latency_windows``, ``small_latency_windows``, ``windows_unit``,
+       ``top_guard_band_change``
      - ``window_jumbo_deferred``, ``window_jumbo_dropped``, ``drop_no_gap``
    * - Window table commits and switches (Protected windows)
      - ``top_window_switch``, ``top_window_switch_booked``, ``top_window_switch_pending``,
@@ -83,13 +91,14 @@ tests in its row. The cover points are described under Cover points.
        ``cell_buffer_read_skew``, ``cell_buffer_read_same_bank``, ``cell_buffer_read_bank_bound``
      - ``read_slot_borrowed``
    * - Launch, pacing and late launches (Launch)
-     - ``top_latency_variation``, ``top_tx_stall``, ``top_drop_late``, ``launcher_unit``
+     - ``top_latency_variation``, ``top_tx_stall``, ``top_drop_late``, ``launcher_unit``,
+       ``top_ct_fast_egress``
      - ``outcome_late_start``, ``drop_late``
    * - correctionField update (correctionField)
      - ``top_correction``, ``small_correction``, ``top_sync_load``
      -
    * - Time base, frequency word and scaled byte times (Time base)
-     - ``top_correction``, ``regs_unit``
+     - ``top_correction``, ``regs_unit``, ``regs_incr_limit``, ``regs_tod_load_trimmed``
      - ``freq_top_in_flight``, ``freq_bottom_in_flight``
    * - ToD rollover, load and step (Time base)
      - ``top_window_rollover``, ``top_window_step``
@@ -104,7 +113,7 @@ tests in its row. The cover points are described under Cover points.
      - ``top_time_range``
      - ``pon_commit_refused``, ``error_pon_refused``
    * - Registers, strobes, PSLVERR and the interrupt (Registers)
-     - ``top_regs``, ``small_regs``, ``regs_unit``, ``regs_unit_formal``
+     - ``top_regs``, ``small_regs``, ``regs_unit``, ``regs_unit_formal``, ``regs_byte_lanes``
      - ``error_apb``
    * - Reset in mid-traffic and the first cycle after reset (Clock and reset)
      - ``top_reset``, ``small_reset``, ``top_resets``, ``rx_admit_unit``
@@ -196,6 +205,41 @@ Corner cases
    * - PON requests that are late or skipped under OLT backpressure
      - ``top_pon``
      - ``pon_late``, ``pon_skipped``, ``pon_held``
+   * - A protected cut-through frame behind a stored frame of its ingress and egress, across the
+       span from that frame's tail to its booking, including a best-effort booking held by a window
+     - ``top_ct_behind_stored``, ``small_ct_behind_stored``
+     - ``outcome_sf``
+   * - Formal build, a near-empty free list and frequency word changes, so last chunks wait for a
+       cell after the hold, with every admission replayed
+     - ``formal_admit_hold``, ``top_admit_hold``
+     -
+   * - Tail records held while a port stores 16 frames
+     - ``cell_buffer_late_tails``
+     -
+   * - ``TIME_INCR_FRAC`` and ``PORT_BYTE_TIME_LO`` written one byte lane at a time, then taken
+     - ``regs_byte_lanes``
+     -
+   * - The largest increment below saturation (``I`` = 2^44 - 240) and the saturated one
+     - ``regs_incr_limit``
+     -
+   * - ToD loads and steps at +200 ppm, where a load clears the ToD bits below 2^-32 ns
+     - ``regs_tod_load_trimmed``
+     -
+   * - An egress byte time of 0.884 x 0.32 ns, so beat 1 of a cut-through frame leaves in the cycle
+       after the launch
+     - ``top_ct_fast_egress``
+     - ``outcome_ct``
+   * - ``CLASS_TABLE`` written in the cycle in which a frame samples it and in the cycle before
+     - ``top_class_table_toggle``
+     - ``outcome_ct``, ``outcome_sf``
+   * - Stored frames booked while the scaled byte times switch, and while ``PORT_CTRL.overhead``
+       is rewritten between 20 and 24 bytes
+     - ``top_booking_freq_change``, ``top_booking_overhead_change``
+     -
+   * - ``GUARD_BAND`` raised after a commit, with a best-effort booking just clear of a window
+       read under the old band
+     - ``top_guard_band_change``
+     -
 
 Cover points
 ------------
