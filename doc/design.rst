@@ -168,7 +168,9 @@ port it follows the frame boundaries of the accepted beats and counts the frames
 first beat it admits the frame if fewer than eight are in flight, and that decision holds for every
 beat of the frame. The count rises with an admitted first beat. It falls with the credit, which a shift register of
 the unit gives ``H - 1`` cycles after the last beat of a frame with a key whatever the buffer
-does, and with ``class_buffer_runt``. The decision reads only a registered room flag, so
+does, and with ``class_buffer_runt``. A second count follows the same frames until
+``mode_admit_context_free`` or the runt, and a first beat is also refused while it holds 16, which
+keeps the frame stores from being overwritten if a tail record ever comes later than its bound. The decision reads only a registered room flag, so
 admission adds a gate and no register to the RX path, and the cut-through latency stays at
 23 cycles (``make test TESTS=top_latency``). A refused frame is reported as ``admit_drop`` one
 cycle after its first beat. The parser still sees its beats for ``RX_FRAMES``, ``RX_BYTES`` and
@@ -182,10 +184,16 @@ every gate of the block is in a unit that layout places and routes.
 A frame can still wait for its last cell or its tail record after it leaves flight. Its last chunk
 is staged two cycles after the last beat and written in its bank's next slot, at most ``2P`` cycles
 later, or one slot later still when the spare cell is missing at that slot while the free list
-counts a cell. The result, the tail record and its take follow within three cycles, and a record
-waits at most ``N - 1`` cycles for the request ahead of it. That is at most 49, 41 and 38 cycles
-after the last beat in the large, small and formal builds, within the ``2H - 3`` (157, 93 and 45)
-that the specification states. A frame that left flight in cycle ``c`` and still holds a store in
+counts a cell. The link write takes up to two cycles more, and the result, the tail record and its
+take follow within three. The record also waits for the frame's decision, five cycles after a
+descriptor that comes at most ``8 x N + 1`` cycles after the last beat, and at most ``N - 1``
+cycles for the request ahead of it. That is at most 89, 53 and 40 cycles after the last beat in
+the large, small and formal builds, within the ``2H - 3`` (157, 93 and 45) that the specification
+states. The count does not hold when other writers take the counted cell first at two or more
+slots in a row, because the free list grants in round-robin order and a released cell is offered
+two cycles after it is counted. Admission therefore also counts each port's frames from the first
+beat until their context is freed, and refuses a first beat while 16 are held, so no store is ever
+overwritten. A frame that left flight in cycle ``c`` and still holds a store in
 cycle ``t`` was in flight in cycle ``t - H + 1``, so at most eight such frames share a port's stores
 with the eight in flight:
 
@@ -254,9 +262,9 @@ eight frames in flight and the eight that can still wait for their tail record (
 and the checker asserts that no descriptor finds its queue full.
 Descriptors and tail records of a port both come in frame order, so a tail record is paired with
 the oldest context without a compare, and the checker asserts that their ``seq`` values agree. In
-the cycle after a tail record is taken, ``mode_admit_context_free`` pulses. Admission does not wait
-for it, and its bound checker asserts that the pulse comes at most ``H - 1`` cycles after the
-frame's credit.
+the cycle after a tail record is taken, ``mode_admit_context_free`` pulses. Admission counts it in its
+store count and does not wait for it with the credit, and its bound checker asserts that the pulse
+comes at most ``H - 1`` cycles after the frame's credit.
 
 The tail stage chooses the outcome, first reason first, and either sends a tail request with the
 exact length and ``earliest = tail + sf_latency`` or drops the frame. Each port has one tail

@@ -6,7 +6,8 @@ The architecture was checked against concrete failing cases before the RTL was w
 reading of the RTL, cases 26 to 30 from a reading of the time base, the aging and the testbench
 model, case 31 from the tests written for the cover points, case 32 from the synthesis of the
 small build, cases 33 to 36 from tests written from the specification and from a reading of the
-layout constraints, and cases 37 to 42 from bound checker assertions that fired on legal input. Each row gives the failing case, its severity, the fix now in the design (or the
+layout constraints, cases 37 to 42 from bound checker assertions that fired on legal input, and
+case 43 from a review of the fixes of cases 33 and 34. Each row gives the failing case, its severity, the fix now in the design (or the
 reason for none) and the test or run that covers it. Test names are those of ``dv/tests.list``.
 
 .. list-table::
@@ -408,3 +409,16 @@ reason for none) and the test or run that covers it. Test names are those of ``d
        tests each window with its own. Windows read after a change, every window from the fourth
        on among them, are held to the new band.
      - ``top_guard_band_change``, ``top_window_switch``, ``top_window_jumbo``, ``windows_unit``
+   * - 43
+     - Formal build, buffer full. A writer whose last chunk opens a cell finds no spare at its bank
+       slot while the free list counts one cell, and the round-robin grant gives that cell to the
+       other port. At the next slot the same happens with a cell released one cycle before it. The
+       tail record is then taken near ``L + 52``, past the ``L + 45`` that sizes the frame stores,
+       and a port could come to hold 17 frames in stores of 16.
+     - serious
+     - Admission also counts each port's frames from the first beat until their context is freed
+       and refuses a first beat while 16 are held, so no store is overwritten. The refusal acts
+       only past the bound, and the admission checker then reports the late context. The writer
+       still waits for a counted cell, and the bound is listed as a known issue.
+     - no test reaches the case; ``rx_admit_unit``, ``formal_admit_hold`` and the admission checker
+       in every top-level test cover the count

@@ -374,7 +374,7 @@ ingress count on the ingress port, and counters marked egress on the egress port
    * - Situation
      - Outcome
      - Counter
-   * - eight frames of the ingress port in flight at the first beat (see Admission)
+   * - eight frames of the ingress port in flight, or 16 stored, at the first beat (see Admission)
      - ignored whole
      - ``ADMIT_DROP`` (ingress)
    * - last beat before the flow key is complete (see Runts)
@@ -451,7 +451,11 @@ afterwards. Reset ends the flight of every frame.
 
 A frame that has left flight can still wait for its last cell or its tail record. Its tail record
 is taken at most ``H - 2`` cycles after its last cycle in flight, by cycle ``L + 2H - 3`` (157, 93
-and 45 cycles after the last beat in the large, small and formal builds).
+and 45 cycles after the last beat in the large, small and formal builds), unless its writer loses
+the last free cells to other ports at two or more bank slots in a row. Each port stores at most 16
+frames from the first beat to the tail record, and a first beat that finds 16 stored is refused
+like one that finds eight frames in flight. With tail records within the bound this never
+happens.
 
 A frame that finds eight frames in flight is refused and ignored whole. It gets no sequence number,
 no lookup and no cell, it is never in flight, and it is counted once in ``ADMIT_DROP``, one cycle
