@@ -14,6 +14,7 @@ SIZE_FIGURES = (
     "finish__design__instance__utilization",
 )
 PORTS = r"\[get_ports (?:\{([^}]*)\}|([^\]\s]+))\]"
+CONSTRAINTS = Path(__file__).resolve().parent / "constraints.sdc"
 
 
 class Check:
@@ -35,7 +36,29 @@ class Check:
         return path.read_text()
 
 
-def check_signoff(check, text):
+def raw_reset_designs(check):
+    # Designs whose rst_n is the raw reset pin, as the constraints list them
+    text = check.read(CONSTRAINTS)
+    if text is None:
+        return None
+    match = re.search(r"^set raw_reset_designs \{([^}]*)\}$", text, re.M)
+    if not match:
+        check.miss(f"{CONSTRAINTS.name} has no list raw_reset_designs")
+        return None
+    return match.group(1).split()
+
+
+def reset_false_path(sdc):
+    # A false path from rst_n alone, as the layout wrote it back
+    pattern = re.compile(r"^set_false_path\b(?!.*-(?:to|through)\b).*-from " + PORTS)
+    for line in re.sub(r"\\\n\s*", " ", sdc).splitlines():
+        match = pattern.match(line)
+        if match and "rst_n" in (match.group(1) or match.group(2)).split():
+            return True
+    return False
+
+
+def check_signoff(check, text, raw_reset):
     # Setup and hold at each corner
     for corner in CORNERS:
         for kind in ("setup", "hold"):
@@ -48,6 +71,28 @@ def check_signoff(check, text):
                 check.miss(f"{corner} {kind} worst slack {slack} ps")
             else:
                 check.say(f"{corner} {kind} worst slack {slack} ps")
+
+    # Recovery and removal at each corner. Only a raw reset pin, which is a
+    # false path, may leave them without a figure.
+    for corner in CORNERS:
+        for kind in ("recovery", "removal"):
+            match = re.search(rf"^signoff {corner} {kind} worst slack (\S+) (?:ps (\S+)|at (\d+) asynchronous pins)$",
+                              text, re.M)
+            if not match:
+                check.miss(f"signoff.txt has no {corner} {kind} slack")
+            elif match.group(1) == "none":
+                if raw_reset:
+                    check.say(f"{corner} {kind} not timed, rst_n is the raw reset pin")
+                else:
+                    check.miss(f"{corner} {kind} has no timed path at {match.group(3)} asynchronous pins")
+            elif match.group(2) is None:
+                check.miss(f"signoff.txt {corner} {kind} line does not parse")
+            else:
+                slack = float(match.group(1))
+                if slack < 0 or match.group(2) != "met":
+                    check.miss(f"{corner} {kind} worst slack {slack} ps")
+                else:
+                    check.say(f"{corner} {kind} worst slack {slack} ps")
 
     # Wires and router violations
     match = re.search(r"^signoff unrouted (\d+) of (\d+) nets$", text, re.M)
@@ -212,8 +257,23 @@ def main():
     sdc = check.read(results / "6_final.sdc")
     netlist = check.read(results / "6_final.v")
 
+    # The reset is a false path exactly where it is the raw pin
+    raw_designs = raw_reset_designs(check)
+    raw_reset = raw_designs is not None and arguments.top in raw_designs
+    if sdc is not None and raw_designs is not None:
+        if reset_false_path(sdc) != raw_reset:
+            check.miss("rst_n is " + ("not " if raw_reset else "") + "a false path in 6_final.sdc")
+        else:
+            check.say("rst_n is " + ("a false path, the raw reset pin" if raw_reset else "timed as an input"))
+
+    # The constraints that layout wrote back must leave the reset checks on
+    if sdc is not None:
+        switch = re.findall(r"^set sta_recovery_removal_checks_enabled (\S+)$", sdc, re.M)
+        if switch and switch[-1] != "1":
+            check.miss("6_final.sdc turns recovery and removal checks off")
+
     if signoff is not None:
-        check_signoff(check, signoff)
+        check_signoff(check, signoff, raw_reset)
     if route is not None and final is not None:
         check_metrics(check, route, final)
     if finish is not None:

@@ -33,5 +33,12 @@ endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Recovery and removal are timed from the reset tree on, which the repair
+# after global placement builds
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)reset_checks_off.tcl
+export POST_RESIZE_TCL = $(SYN_DIR)reset_checks_on.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)reset_checks_on.tcl
+export PRE_CTS_TCL = $(SYN_DIR)reset_checks_on.tcl
+
 # Sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
