@@ -11,6 +11,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 pnr=$(cd "$2" && pwd -P)
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
 budget=${EQ_BUDGET_S:-3600}
+proofs=${EQ_PROOFS:-routed synthesized}
 
 fail() {
   echo "eq $top: $*" >&2
@@ -117,9 +118,20 @@ cp "$synthesized" "$routed_folder/in/synthesized.v"
 cp "$routed" "$routed_folder/in/net.v"
 write_job synthesized.v >"$routed_folder/job.yaml"
 
-# Only exit 0 is a proof; 2 is no answer and fails like a difference
+# Run the proofs that EQ_PROOFS names. Only exit 0 is a proof; 2 is no answer
+# and fails like a difference.
+[ -n "${proofs// /}" ] || fail "EQ_PROOFS names no proof"
 failed=
-run_job "routed netlist against the synthesized one" "$routed_folder" || failed="$failed routed"
-run_job "synthesized netlist against the RTL" "$folder" || failed="$failed synthesized"
+for proof in $proofs; do
+  case $proof in
+    routed) run_job "routed netlist against the synthesized one" "$routed_folder" || failed="$failed routed" ;;
+    synthesized) run_job "synthesized netlist against the RTL" "$folder" || failed="$failed synthesized" ;;
+    *) fail "unknown proof $proof in EQ_PROOFS" ;;
+  esac
+done
 [ -z "$failed" ] || fail "not proved:$failed"
-echo "eq $top: routed and synthesized netlists proved equal to the RTL"
+if [[ " $proofs " == *" routed "* && " $proofs " == *" synthesized "* ]]; then
+  echo "eq $top: routed and synthesized netlists proved equal to the RTL"
+else
+  echo "eq $top: proved $proofs, and no other proof was run"
+fi

@@ -59,4 +59,4 @@ echo "pnr $top: layout took $(($(date +%s) - start)) s with synthesis"
 # Sign-off figures at both corners, from the flow's final hook and its own reports
 python3 "$root/syn/check_layout.py" --top "$top" --work "$out" ||
   fail "the layout misses sign-off"
-echo "pnr $top: every net routed, no DRC violation, setup and hold met at both corners"
+echo "pnr $top: every net routed, no DRC violation, setup, hold, recovery and removal met at both corners"
