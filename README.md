@@ -24,12 +24,14 @@ clock). The reference flow is ASAP7 at 425 MHz.
 
 This is release 1.0 of the block. It has every feature listed below, and no known issue loses or
 corrupts a frame or hangs the block. Both builds meet 425 MHz in synthesis for ASAP7 at the slow
-corner, every unit of the formal build is placed and routed with every layout check met at the WC
-and BC corners, every routed netlist is proved equal to its synthesized netlist, and the
-synthesized small build passes its gate-level checks. One sign-off step is not met after two
-attempts: the proof that the synthesized netlist equals the RTL has no answer for the time base,
-the booker and the cell buffer, while it passes for the other eight units. Known issues gives its
-best figures. The measured results, each with the make target that measured it, are listed below.
+corner (measured before the last change to RX admission, which adds a small count), every unit of
+the formal build is placed and routed with every layout check met at the WC and BC corners,
+recovery and removal included, every routed netlist is proved equal to its synthesized netlist,
+and the synthesized small build passes its gate-level checks. One sign-off step is not met after
+two attempts: the proof that the synthesized netlist equals the RTL has no answer for the time
+base, the booker and the cell buffer, while it passes for the other eight units. Known issues
+gives its best figures. The measured results, each with the make target that measured it, are
+listed below.
 
 ## Features
 
@@ -41,7 +43,8 @@ best figures. The measured results, each with the make target that measured it, 
   frame, a packed free list, per-frame link lists and a drop walker, with a release queue in front
   of the walker that takes every dropped frame at once, so no release backlog delays a tail record.
 - Cut-through from the ingress staging buffer with two tap readers per ingress, paced at the egress
-  byte time, with stomping (inverted FCS) of frames that fail after their head has left.
+  byte time, offered only while no earlier frame of the ingress to the egress waits for its booking,
+  with stomping (inverted FCS) of frames that fail after their head has left.
 - Per-port calendar with next-free time at 2^-40 ns, protected, best-effort and departure queues
   that keep a passed time passed however long it waits, a fixed header decision path, and
   protected windows with oper and admin tables that switch at a programmed time.
@@ -53,7 +56,7 @@ best figures. The measured results, each with the make target that measured it, 
 - PON burst scheduler that turns period, offset and burst-size patterns into grant requests a
   programmable lead time ahead.
 - Admission of at most eight frames in flight per ingress, each held for a fixed number of cycles
-  after its last beat.
+  after its last beat, whatever the buffer does afterwards.
 - APB4 registers, per-port statistics and a C register header (`sw/hfg_regs.h`).
 
 The specification is in `doc/interface.rst`, the design and the proofs in `doc/design.rst`, the
@@ -86,7 +89,8 @@ fails below 90 % of lines or branches, or on an unhit cover point that `dv/known
 not give with its reason. `make test SIM=simulator` runs every row in the simulator without coverage,
 which is quicker for a few tests, and `make test TESTS=name1,name2` runs a subset. `BUILD=small`
 selects the small build, and the rows with `build=small` (the `small_*` tests) always run in it,
-so `make test` covers both builds. `make formal` runs the proofs and `make formal-faults` shows
+so `make test` covers both builds. The row `formal_admit_hold` runs the testbench in the formal
+build (`build=formal`). `make formal` runs the proofs and `make formal-faults` shows
 each proof failing on its deliberate test bug. Tests listed in `dv/known_failing.list` are
 reported but do not fail their targets.
 
@@ -97,10 +101,10 @@ for the units in `PNR_UNIT`, one after the other, and `make gatesim` simulates t
 small build. `make formal-long` adds the two induction proofs that take longer than the limit of
 `make formal`.
 
-One run of `.ci/run` on a clean clone with an empty HOME took 29 minutes on the 8-core build
-machine, with layout and synthesis runs beside it: `make test` 20 minutes (83 tests), `make formal`
-4 minutes, and `make lint`, `make elab`, `make coverage` and `make mutants` together the remaining
-5 minutes.
+One run of `.ci/run` on a clean clone with an empty HOME on the 8-core build machine, with
+layout, synthesis and equivalence runs beside it for its first half, took 39 minutes for
+`make test` (97 rows) and 275 s for `make formal`. On a quieter machine an earlier run of
+`.ci/run` took 29 minutes in all.
 
 ## Measured results
 
@@ -111,8 +115,8 @@ targets are the requirements' figures.
 |---|---|---|---|
 | Cut-through first-byte latency, RX first beat to TX first beat | at most 24 cycles | 23 cycles (36 frames, 64 to 128 bytes) | `make test TESTS=top_latency` |
 | Time base error after 10^6 cycles at +200 ppm | within 0.1 ns | 3.4e-7 ns | `make test TESTS=regs_unit` |
-| Correction accuracy, all ports at 95 % load, frequency word swept over +-200 ppm in 20 ppm steps under load | within 1 LSB of 2^-16 ns | largest error 0.9988 LSB over 1,405 event messages, 827 of them residing across a change (small build 0.9993 LSB over 694, 429 across a change) | `make test TESTS=top_correction` (`small_correction`) |
-| Booked slots against the wire during that sweep, with the frequency word in effect | never shorter than the frame | 3,000 slots, 0 short, 0 of 1,405 event frames met a busy MAC (small build 1,571 slots, 0 short) | `make test TESTS=top_correction` (`small_correction`) |
+| Correction accuracy, all ports at 95 % load, frequency word swept over +-200 ppm in 20 ppm steps under load | within 1 LSB of 2^-16 ns | largest error 0.9998 LSB over 1,413 event messages, 879 of them residing across a change (small build 0.9993 LSB over 828, 529 across a change) | `make test TESTS=top_correction` (`small_correction`) |
+| Booked slots against the wire during that sweep, with the frequency word in effect | never shorter than the frame | 3,019 slots, 0 short, 0 of 1,413 event frames met a busy MAC (small build 1,706 slots, 0 short) | `make test TESTS=top_correction` (`small_correction`) |
 | Protected latency variation, best-effort load 0 to 100 % on the other ports | at most 1 cycle | 0 cycles (23 cycles for all 167 frames) | `make test TESTS=top_latency_variation` |
 | The same, with best-effort load also on the protected egress, kept out of its protected windows | at most 1 cycle | 0 cycles (23 cycles for all 48 frames, both builds) | `make test TESTS=top_latency_windows` (`small_latency_windows`) |
 | Line rate on all ports, 64, 65, 128, 1,518 and 9,600 bytes, phase-aligned | no loss, no late launch | every frame out, 0 late launches | `make test TESTS=top_line_rate` |
@@ -123,38 +127,37 @@ targets are the requirements' figures.
 | Jumbo frames from all nine ports dropped at once at the full queue of a stalled egress, four rounds with up to six 64-byte frames dropped behind each, 1,440 64-byte frames between the other ports | every refusal and drop predicted, no frame dropped for want of a cell | `ADMIT_DROP` 25 per port and `QUEUE_FULL_DROP` 148, both as predicted, `NO_CELL_DROP` 0, lowest free-cell level 1,526 of 2,048 | `make test TESTS=top_drop_storm` (`small_drop_storm`) |
 | Release of dropped cells while cells wait, against one cell per `N + 1` cycles | never more than 64 cycles behind | the worst cell 1 cycle ahead of that rate in the large build and 3 cycles behind it in the small build (a checker measures it and does not assert it) | `make test TESTS=top_drop_storm,small_drop_storm,top_dropped_burst,top_staging_overflow` |
 | Mutants, 30 one-line faults drawn over every unit | each killed, proved equivalent or waived (at most two) | 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Proofs at two ports, 16 cells and four windows | every property decided | 13 of 13 proofs pass in 209 s, seven of them unbounded; the no-overlap, booking-latency, frame-once and three guard-window booking proofs are bounded (table in `doc/design.rst`) | `make formal` |
+| Proofs at two ports, 16 cells and four windows | every property decided | 14 of 14 proofs pass in 275 s, seven of them unbounded; the no-overlap, booking-latency, frame-once, frame-order and three guard-window booking proofs are bounded (table in `doc/design.rst`) | `make formal` |
 | No-overlap and booking-latency proofs by induction | every property decided | both pass, unbounded by 2-induction, in 502 s and 400 s | `make formal-long` |
-| Line and branch coverage of the RTL over the suite | at least 90 % each | lines 99.9 % (4,068 of 4,073), branches 99.6 % (4,308 of 4,325), with the exclusions of `dv/coverage.vlt` | `make test` then `make coverage` |
+| Line and branch coverage of the RTL over the suite | at least 90 % each | lines 99.9 % (4,117 of 4,122), branches 99.6 % (4,337 of 4,354), with the exclusions of `dv/coverage.vlt` | `make test` then `make coverage` |
 | Cover points | every point hit | 52 of 52 hit | `make coverage` |
-| Large build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 39 ps to spare; 1,422,830 cells, 295,762 registers, 499,192 um2 | `make synth` |
+| Large build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 7 ps to spare; 1,502,859 cells, 316,249 registers, 511,352 um2, on the RTL before the store count of RX admission (below) | `make synth` |
 | Large build, each unit synthesized alone, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | every unit meets it (table below) | `make synth UNIT=<module>` |
-| Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 56 ps to spare; 839,371 cells, 180,561 registers, 272,368 um2 | `make synth BUILD=small` |
-| Every unit of the formal build placed and routed, WC and BC corners | no negative setup or hold slack, every net routed, no router violation, both delays on every port | met by all eleven units (table below) | `make pnr` |
-| Routed netlist equal to the synthesized one, and synthesized netlist equal to the RTL | proved | routed = synthesized proved for all eleven units; synthesized = RTL proved for eight, no answer for the time base, the booker and the cell buffer | `make eq` |
-| Synthesized small build (839,371 cells) in the simulator with the ASAP7 cell models | one top-level test passes, every control output known after a reset from X | `small_sf_pair` passes (checked by its scoreboard and check script, 275 s), every control output known in each of 1,000 cycles from the first cycle after reset, on the netlist and on the RTL; an unreset register planted in a copy is caught | `make gatesim` |
+| Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 60 ps to spare; 884,271 cells, 191,687 registers, 279,352 um2, on the same RTL | `make synth BUILD=small` |
+| Every unit of the formal build placed and routed, WC and BC corners | no negative setup, hold, recovery or removal slack, every net routed, no router violation, both delays on every port | met by all eleven units (table below) | `make pnr` |
+| Routed netlist equal to the synthesized one, and synthesized netlist equal to the RTL | proved | routed = synthesized proved for all eleven units; synthesized = RTL proved for eight; no answer for the booker after 49 minutes, and not run again for the time base and the cell buffer | `make eq` |
+| Synthesized small build (884,271 cells) in the simulator with the ASAP7 cell models | one top-level test passes, every control output known after a reset from X | `small_sf_pair` passes (checked by its scoreboard and check script, 215 s), every control output known in each of 1,000 cycles from the first cycle after reset, on the netlist and on the RTL; an unreset register planted in a copy is caught. The netlist is that of the row above | `make gatesim` |
 
 The synthesis figures are synthesis's own estimate of the layout. The constraints set no clock
 uncertainty, so every slack below is taken against the bare period and none of it is a margin for
-clock jitter. Each unit of the large build,
-synthesized alone under the same constraints, gives these figures. The rows of the cell buffer,
-the booker, the launcher, the mode selector and RX admission were measured on the RTL of this
-release, and the other rows on the same RTL in earlier runs.
+clock jitter. Each unit of the large build, synthesized alone under the same constraints, gives
+these figures, every row on the RTL of this release. A unit's reset is timed as an input there,
+with recovery at every register with an asynchronous reset.
 
 | Unit | Registers | Cells | Area (um2) | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|
-| `hfg_cell_buffer` | 119,977 | 590,029 | 279,437 | +1 | `make synth UNIT=hfg_cell_buffer` |
-| `hfg_booker` | 71,091 | 352,022 | 144,156 | +58 | `make synth UNIT=hfg_booker` |
+| `hfg_cell_buffer` | 127,833 | 622,376 | 284,811 | +13 | `make synth UNIT=hfg_cell_buffer` |
+| `hfg_booker` | 71,171 | 351,648 | 144,138 | +48 | `make synth UNIT=hfg_booker` |
 | `hfg_classifier` | 33,590 | 143,556 | 21,115 | +27 | `make synth UNIT=hfg_classifier` |
 | `hfg_launcher` | 30,031 | 187,589 | 25,811 | +6 | `make synth UNIT=hfg_launcher` |
-| `hfg_mode_select` | 17,422 | 64,979 | 12,291 | +1 | `make synth UNIT=hfg_mode_select` |
+| `hfg_mode_select` | 30,326 | 114,398 | 19,709 | +2 | `make synth UNIT=hfg_mode_select` |
 | `hfg_stats` | 12,070 | 43,034 | 8,096 | +119 | `make synth UNIT=hfg_stats` |
 | `hfg_pon_sched` | 4,509 | 19,625 | 3,151 | +1 | `make synth UNIT=hfg_pon_sched` |
-| `hfg_regs` | 3,000 | 12,216 | 1,974 | +31 | `make synth UNIT=hfg_regs` |
+| `hfg_regs` | 3,018 | 12,314 | 1,986 | +32 | `make synth UNIT=hfg_regs` |
 | `hfg_time_base` | 4,228 | 18,734 | 3,041 | +13 | `make synth UNIT=hfg_time_base` |
-| `hfg_rx_admit` | 855 | 1,981 | 401 | +775 | `make synth UNIT=hfg_rx_admit` |
+| `hfg_rx_admit` | 837 | 1,965 | 390 | +695 | `make synth UNIT=hfg_rx_admit` |
 | `hfg_reset_sync` | 2 | 5 | 1 | +1499 | `make synth UNIT=hfg_reset_sync` |
-| all units | 296,775 | 1,433,770 | 499,474 | | |
+| all units | 317,615 | 1,515,244 | 512,249 | | |
 
 Most of the registers hold data that stays in flops. The ingress staging buffers of the cell buffer
 alone take 73,728 of them.
@@ -166,26 +169,30 @@ and `syn/constraints.sdc`, and `syn/check_layout.py` reads the reports. At this 
 queues and the cell buffer's banks are RAM macros. Slacks are in ps, at 425 MHz, and as in
 synthesis no clock uncertainty is set, so a small slack is no margin for jitter.
 
-| Unit | Cells | Macros | Util. | WC setup | WC hold | BC setup | BC hold | Routed = synthesized | Synthesized = RTL |
+The reset of each unit comes from the reset synchronizer, so it is timed as an input with the same
+30 % budget as the other ports, and every run gives the recovery and removal slack of every
+register with an asynchronous reset at both corners. Only `rst_n` of `hfg_top` and of the reset
+synchronizer, the raw pin, is a false path. Recovery and removal are not timed before placement,
+because the reset net has no buffers until the repair after global placement builds its tree.
+
+| Unit | Cells | Macros | Util. | WC setup / hold | BC setup / hold | WC recovery / removal | BC recovery / removal | Routed = synthesized | Synthesized = RTL |
 |---|---|---|---|---|---|---|---|---|---|
-| `hfg_reset_sync` | 126 | 0 | 1.8 % | +1493.2 | +67.1 | +1582.0 | +31.1 | proved | proved |
-| `hfg_rx_admit` | 336 | 0 | 46.8 % | +774.7 | +28.7 | +844.8 | +12.7 | proved | proved |
-| `hfg_regs` | 11,798 | 0 | 49.4 % | +509.2 | +25.1 | +813.1 | +6.3 | proved | proved |
-| `hfg_time_base` | 21,127 | 0 | 46.2 % | +215.0 | +45.4 | +667.0 | +18.9 | proved | no answer |
-| `hfg_pon_sched` | 7,790 | 0 | 48.8 % | +119.4 | +31.6 | +842.1 | +12.5 | proved | proved |
-| `hfg_stats` | 12,532 | 0 | 43.3 % | +548.8 | +61.7 | +1201.1 | +18.0 | proved | proved |
-| `hfg_mode_select` | 19,251 | 0 | 45.9 % | +124.0 | +25.6 | +515.6 | +11.0 | proved | proved |
-| `hfg_classifier` | 20,341 | 0 | 45.9 % | +180.1 | +32.3 | +764.9 | +11.7 | proved | proved |
-| `hfg_launcher` | 49,503 | 0 | 45.8 % | +182.8 | +29.8 | +657.7 | +13.0 | proved | proved |
-| `hfg_booker` | 115,205 | 58 | 43.0 % | +125.1 | +33.6 | +469.3 | +12.6 | proved | no answer |
-| `hfg_cell_buffer` | 289,179 | 2 | 43.6 % | +76.7 | +24.0 | +432.3 | +25.5 | proved | no answer |
+| `hfg_reset_sync` | 126 | 0 | 1.8 % | +1493.2 / +67.1 | +1582.0 / +31.1 | raw pin | raw pin | proved | proved |
+| `hfg_rx_admit` | 324 | 0 | 46.6 % | +752.7 / +3.3 | +832.2 / +1.2 | +1538.7 / +3.3 | +1561.2 / +19.0 | proved | proved |
+| `hfg_regs` | 11,862 | 0 | 49.3 % | +581.6 / +23.6 | +808.5 / +9.3 | +1148.5 / +45.3 | +1353.1 / +48.8 | proved | proved |
+| `hfg_time_base` | 21,365 | 0 | 46.6 % | +166.9 / +40.9 | +652.6 / +15.5 | +1065.1 / +57.6 | +1293.4 / +64.1 | proved | not run, see Known issues |
+| `hfg_pon_sched` | 7,782 | 0 | 48.8 % | +130.1 / +28.0 | +847.5 / +12.1 | +1300.5 / +43.9 | +1423.8 / +46.2 | proved | proved |
+| `hfg_stats` | 12,581 | 0 | 43.2 % | +549.8 / +41.3 | +1197.9 / +14.8 | +871.3 / +53.2 | +1197.9 / +57.9 | proved | proved |
+| `hfg_mode_select` | 31,402 | 0 | 45.7 % | +93.2 / +20.2 | +499.4 / +12.7 | +1337.8 / +52.5 | +1415.9 / +62.5 | proved | proved |
+| `hfg_classifier` | 20,335 | 0 | 45.8 % | +167.5 / +24.2 | +761.5 / +12.8 | +1194.2 / +46.4 | +1361.2 / +54.7 | proved | proved |
+| `hfg_launcher` | 49,542 | 0 | 45.8 % | +161.0 / +33.3 | +666.4 / +15.3 | +1157.7 / +33.3 | +1323.3 / +53.6 | proved | proved |
+| `hfg_booker` | 114,167 | 58 | 42.8 % | +99.5 / +43.6 | +469.8 / +9.1 | +621.3 / +82.1 | +1024.9 / +92.0 | proved | no answer |
+| `hfg_cell_buffer` | 295,464 | 2 | 43.6 % | +108.7 / +42.5 | +449.4 / +14.9 | +573.4 / +160.6 | +918.9 / +153.3 | proved | not run, see Known issues |
 
 Every run has every net routed, no violation left by the router and a minimum and a maximum delay
-on every port (`make pnr`, then `make eq`, or `make signoff`). The rows of the mode selector, the
-launcher, the booker, the cell buffer and RX admission were measured on the RTL of this release,
-and the time base was laid out again with equivalence hints. The other five units have the same
-RTL as in their earlier runs, whose figures stand. `hfg_top` itself holds only instances and
-wiring, so every gate of the block is in one of these runs.
+on every port (`make pnr`, then `make eq`, or `make signoff`). Every unit was laid out and proved
+on the RTL of this release. `hfg_top` itself holds only instances and wiring, so every gate of the
+block is in one of these runs.
 
 ## Known issues
 
@@ -198,9 +205,10 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   the same synthesis run, the first link of the hint chain stayed open with 21,215 points
   undecided after 3,595 s, and the search without hints found no partner for its 95 register
   copies. A second run of 2,666 s on a quieter machine found no relation between the registers. On
-  the cell buffer of this release the proof used its whole budget of 3,600 s without an answer, and
-  on the booker it was stopped without an answer after 37 minutes on earlier RTL and had not ended
-  on the RTL of this release when it was made. A trial outside the flow proved all three links of the time base's
+  the cell buffer the proof used its whole budget of 3,600 s without an answer on earlier RTL,
+  and on the booker of this release it was stopped without an answer after 49 minutes, as after
+  37 minutes on earlier RTL. Neither the time base nor the cell buffer was run again on this
+  release. A trial outside the flow proved all three links of the time base's
   chain, but the proof checker did not accept the certificate (`make eq`, notes in
   `tools/README.rst`).
 - `cell_buffer_read_bank_backlog` fails: a backlog of short frames that all need one bank, held on
@@ -256,6 +264,22 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   not say which stomped form a tap fault at the first beat gives, so the test accepts both.
 - The time at which a pending window commit ends is specified from the tracker's reading ahead.
   The four cycles that each window passed late can add are stated but exercised by no test.
+- The bound on a late tail record (`L + 2H - 3`) does not hold when a writer loses the last free
+  cells to other ports at two or more bank slots in a row, because the free list grants in
+  round-robin order. In the formal build two lost slots are enough (a tail record near `L + 52`
+  against `L + 45`); the large build would need about seven. Admission then refuses a first beat
+  while a port holds 16 frames in its stores, which keeps every store intact but can refuse a frame
+  that the eight-frame rule admits, and the admission checker reports the late context. This was
+  found by reading the RTL, and no test reaches it.
+- An egress byte time below a period over eight (0.294 ns) is accepted, but the TX interface
+  carries one beat per cycle, so stored frames sent at that port's line rate launch late and are
+  counted in `LATE_LAUNCH`. The specification sets no lower limit. `top_ct_fast_egress` uses such a
+  port with cut-through frames only.
+- Whether a byte time switch meets a booking in `top_booking_freq_change` depends on cycle
+  alignment (about one write in three). The seed was chosen so that the first write does, and a
+  timing change in the design could leave the case unexercised without a failure.
+- The proofs hold `GUARD_BAND`, the overhead and the byte times constant from reset, so a change of
+  any of them under bookings is checked by the simulator's property checkers only.
 - Mutants M021 and M029 are waived as reset values of data registers that no output of the block
   can show, without an equivalence proof (`dv/mutants/waivers.list`).
 - The free list takes one release per cycle for all readers and the walker, which is close to its
@@ -264,9 +288,10 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   checks the table.
 - Layout covers the formal build unit by unit, which the size of the whole top (some 427,000
   cells) requires. No routed run times a path between units, and each unit's ports assume the
-  30 % interface budget. The release of the core reset into `rx_tready` and the RX accept path is
-  timed in no run, because `rst_n` is a false path in the unit's constraints. Hold slack at the
-  fast corner is thin in places (6.3 ps in the register block). The router's own count is the only
+  30 % interface budget. The release of the core reset is timed in every unit's run from its
+  `rst_n` port with that budget, but the wire from the synchronizer to the units lies in `hfg_top`
+  and is in no routed run. Hold slack at the fast corner is thin in places (1.2 ps in RX admission,
+  where removal at the slow corner has 3.3 ps). The router's own count is the only
   DRC check, because ASAP7 has no sign-off deck here.
 - The timing margins of this release are small: the cell buffer and the mode selector alone meet
   the clock with 1 ps and the launcher with 6 ps in synthesis, and the whole large build with
