@@ -1079,9 +1079,11 @@ pending switch the longer of the two cycle times is used. A frame longer than ev
 schedule is therefore dropped about one cycle time after it reaches the head of the queue.
 
 A held request is tried again in cycle ``c + 1``, where ``c`` is the first cycle in which LT plus
-three increments is at or after ``b``, and decided in cycle ``c + 3``. Each protected request or
-header that the calendar takes first delays the decision by two cycles, and a step in progress by
-one. The no-gap deadline is the end of the window that first held the request plus the cycle time.
+three increments is at or after ``b``, and decided in cycle ``c + 3``. A held request is also tried
+again in the cycle after the calendar accepts a commit of its port, and decided two cycles later. If
+it fails, it is held again with the no-gap deadline of the window that then holds it. Each
+protected request or header that the calendar takes first delays the decision by two cycles, and a
+step in progress by one. The no-gap deadline is the end of the window that first held the request plus the cycle time.
 The request is dropped at the first retry that fails because of a window ending at or after the
 deadline, or that fails once LT has reached the deadline. After a held request is booked or dropped
 in cycle ``s``, the next best-effort request of the queue is decided no earlier than cycle
