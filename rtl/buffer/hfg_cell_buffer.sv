@@ -90,7 +90,9 @@ module hfg_cell_buffer
 
   // Free list
   logic [NUM_PORTS-1:0] writer_free_request;
+  logic [NUM_PORTS-1:0] writer_free_miss;
   logic [NUM_PORTS-1:0] free_writer_grant;
+  logic [NUM_PORTS-1:0] free_writer_refuse;
   cell_t free_writer_cell;
   logic [NUM_PORTS-1:0] reader_free_valid;
   cell_t [NUM_PORTS-1:0] reader_free_cell;
@@ -104,8 +106,10 @@ module hfg_cell_buffer
       .clk                (clk),
       .rst_n              (rst_n),
       .writer_free_request(writer_free_request),
+      .writer_free_miss   (writer_free_miss),
       .free_writer_grant  (free_writer_grant),
       .free_writer_cell   (free_writer_cell),
+      .free_writer_refuse (free_writer_refuse),
       .reader_free_valid  (reader_free_valid),
       .reader_free_cell   (reader_free_cell),
       .free_reader_ready  (free_reader_ready),
@@ -327,9 +331,10 @@ module hfg_cell_buffer
         .staging_writer_emit_tail        (staging_writer_emit_tail),
         .writer_free_request             (writer_free_request[port]),
         .writer_spare_valid              (writer_spare_valid[port]),
+        .writer_free_miss                (writer_free_miss[port]),
         .free_writer_grant               (free_writer_grant[port]),
         .free_writer_cell                (free_writer_cell),
-        .free_writer_count               (free_cells),
+        .free_writer_refuse              (free_writer_refuse[port]),
         .writer_link_valid               (writer_link_valid[port]),
         .writer_link_cell                (writer_link_cell[port]),
         .writer_link_next                (writer_link_next[port]),

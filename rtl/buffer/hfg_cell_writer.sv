@@ -37,9 +37,10 @@ module hfg_cell_writer
     // free list
     output logic           writer_free_request,
     output logic           writer_spare_valid,
+    output logic           writer_free_miss,
     input  logic           free_writer_grant,
     input  cell_t          free_writer_cell,
-    input  cell_count_t    free_writer_count,
+    input  logic           free_writer_refuse,
     // link RAM
     output logic           writer_link_valid,
     output cell_t          writer_link_cell,
@@ -102,7 +103,7 @@ module hfg_cell_writer
   logic  attempt;
   logic  cell_ready;
   logic  write;
-  logic  starve;
+  logic  miss;
   logic  finish;
   logic  complete;
 
@@ -123,8 +124,7 @@ module hfg_cell_writer
       rotation_writer_phase && bank_match;
   assign cell_ready = !new_cell || (spare_valid_q && (first_chunk || !link_valid_q));
   assign write = attempt && cell_ready;
-  assign starve = attempt && new_cell && !spare_valid_q && free_writer_count == '0 &&
-      !free_writer_grant;
+  assign miss = attempt && new_cell && !spare_valid_q && !free_writer_grant;
   assign complete = write && staging_writer_chunk_last;
   assign finish = ((skip || write) && staging_writer_chunk_last) || overflow_end;
   assign writer_staging_chunk_done = skip || write;
@@ -158,10 +158,10 @@ module hfg_cell_writer
         if (write) begin
           index_q <= index_q + 1'b1;
         end
-        if (starve || truncate) begin
+        if (free_writer_refuse || truncate) begin
           stopped_q <= 1'b1;
         end
-        if (starve) begin
+        if (free_writer_refuse) begin
           no_cell_q <= 1'b1;
         end
         cells_q <= cells_next;
@@ -198,6 +198,19 @@ module hfg_cell_writer
 
   assign writer_free_request = !spare_valid_q;
   assign writer_spare_valid  = spare_valid_q;
+
+  // Report a missed slot to the free list, which promises a cell or refuses in the next cycle
+  logic miss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_q <= 1'b0;
+    end else begin
+      miss_q <= miss;
+    end
+  end
+
+  assign writer_free_miss = miss_q;
 
   // Link the previous cell to the new one
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,7 +294,7 @@ module hfg_cell_writer
         if (finish && 32'(frame_slot) == slot) begin
           result_q[slot].done <= 1'b1;
           result_q[slot].complete <= complete && !stopped_q && !no_cell_q;
-          result_q[slot].no_cell <= no_cell_q || starve;
+          result_q[slot].no_cell <= no_cell_q || free_writer_refuse;
           result_q[slot].head_cell <= head_next;
           result_q[slot].start_bank <= (write && first_chunk) ? rotation_writer_next_bank :
               start_bank_q;

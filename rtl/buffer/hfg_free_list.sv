@@ -5,8 +5,10 @@ module hfg_free_list
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic        [NUM_PORTS-1:0] writer_free_request,
+    input  logic        [NUM_PORTS-1:0] writer_free_miss,
     output logic        [NUM_PORTS-1:0] free_writer_grant,
     output cell_t                       free_writer_cell,
+    output logic        [NUM_PORTS-1:0] free_writer_refuse,
     input  logic        [NUM_PORTS-1:0] reader_free_valid,
     input  cell_t       [NUM_PORTS-1:0] reader_free_cell,
     output logic        [NUM_PORTS-1:0] free_reader_ready,
@@ -53,18 +55,22 @@ module hfg_free_list
   logic read_busy_q;
   cell_count_t free_count_q;
 
-  // Allocation arbiter
+  // Allocation arbiter, serving promised writers first
+  logic [NUM_PORTS-1:0] promised_q;
+  logic [NUM_PORTS-1:0] allocate_request;
   logic [NUM_PORTS-1:0] allocate_grant;
   logic allocate_any;
   logic [PORT_W-1:0] unused_allocate_index;
   logic take;
+
+  assign allocate_request = (|promised_q) ? writer_free_request & promised_q : writer_free_request;
 
   hfg_round_robin #(
       .COUNT(NUM_PORTS)
   ) u_allocate (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (writer_free_request),
+      .request    (allocate_request),
       .advance    (offer_valid_q),
       .grant      (allocate_grant),
       .grant_valid(allocate_any),
@@ -74,6 +80,46 @@ module hfg_free_list
   assign take = offer_valid_q && allocate_any;
   assign free_writer_grant = offer_valid_q ? allocate_grant : '0;
   assign free_writer_cell = offer_cell_q;
+
+  // Promise a counted cell to each writer that missed a bank slot for want of a spare, or refuse
+  // when every counted cell is promised already. A writer thus misses at most one slot per cell.
+  localparam int unsigned CLAIM_W = $clog2(2 * NUM_PORTS + 2);
+
+  typedef logic [CLAIM_W-1:0] claim_t;
+
+  logic [NUM_PORTS-1:0] claim_candidate;
+  logic [NUM_PORTS-1:0] claim_promise;
+  claim_t claim_base;
+
+  assign claim_candidate = writer_free_miss & ~promised_q & ~free_writer_grant;
+
+  // Count the promised cells, and a cell taken now by a writer with no promise
+  always_comb begin
+    claim_base = claim_t'(take && promised_q == '0);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      claim_base = claim_base + claim_t'(promised_q[port]);
+    end
+  end
+
+  // Promise in port order while the free count exceeds the claims
+  always_comb begin
+    claim_t claims;
+    claims = claim_base;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      claim_promise[port] = claim_candidate[port] && cell_count_t'(claims) < free_count_q;
+      claims = claims + claim_t'(claim_candidate[port]);
+    end
+  end
+
+  assign free_writer_refuse = claim_candidate & ~claim_promise;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promised_q <= '0;
+    end else begin
+      promised_q <= (promised_q & ~free_writer_grant) | claim_promise;
+    end
+  end
 
   // Release arbiter
   logic [RELEASES-1:0] release_request;
