@@ -29,6 +29,8 @@ dv/checkers/hfg_stats_bind.sv
 dv/checkers/hfg_cell_buffer_checker.sv
 dv/checkers/hfg_cell_buffer_free_checker.sv
 dv/checkers/hfg_cell_buffer_staging_checker.sv
+dv/checkers/hfg_cell_writer_checker.sv
+dv/checkers/hfg_cell_buffer_cover.sv
 dv/checkers/hfg_cell_buffer_bind.sv
 dv/checkers/hfg_booker_table_checker.sv
 dv/checkers/hfg_booker_tracker_checker.sv

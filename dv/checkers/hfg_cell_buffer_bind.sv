@@ -50,21 +50,49 @@ bind hfg_free_list hfg_cell_buffer_free_checker #(
     .CACHE_COUNT_W(CACHE_COUNT_W),
     .WORD_COUNT_W (WORD_COUNT_W)
 ) free_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .head_count_q  (head_count_q),
-    .tail_count_q  (tail_count_q),
-    .word_count_q  (word_count_q),
-    .head_pop      (head_pop),
-    .bypass_pop    (bypass_pop),
-    .read_issue    (read_issue),
-    .read_busy_q   (read_busy_q),
-    .spill         (spill),
-    .release_accept(release_accept),
-    .take          (take),
-    .offer_valid_q (offer_valid_q),
-    .fill_q        (fill_q),
-    .free_count_q  (free_count_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .head_count_q       (head_count_q),
+    .tail_count_q       (tail_count_q),
+    .word_count_q       (word_count_q),
+    .head_pop           (head_pop),
+    .bypass_pop         (bypass_pop),
+    .read_issue         (read_issue),
+    .read_busy_q        (read_busy_q),
+    .spill              (spill),
+    .release_accept     (release_accept),
+    .take               (take),
+    .offer_valid_q      (offer_valid_q),
+    .fill_q             (fill_q),
+    .free_count_q       (free_count_q),
+    .writer_free_request(writer_free_request),
+    .writer_free_miss   (writer_free_miss),
+    .free_writer_grant  (free_writer_grant),
+    .free_writer_refuse (free_writer_refuse),
+    .promised_q         (promised_q)
+);
+
+bind hfg_free_list hfg_cell_buffer_cover cell_buffer_cover (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .claim_promise     (claim_promise),
+    .free_writer_refuse(free_writer_refuse),
+    .promised_q        (promised_q)
+);
+
+bind hfg_cell_writer hfg_cell_writer_checker #(
+    .PORT(PORT)
+) writer_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .miss              (miss),
+    .first_chunk       (first_chunk),
+    .write             (write),
+    .finish            (finish),
+    .target_bank       (target_bank),
+    .writer_free_miss  (writer_free_miss),
+    .free_writer_grant (free_writer_grant),
+    .free_writer_refuse(free_writer_refuse)
 );
 
 bind hfg_staging hfg_cell_buffer_staging_checker #(

@@ -22,7 +22,12 @@ module hfg_cell_buffer_free_checker
     input logic                            take,
     input logic                            offer_valid_q,
     input cell_count_t                     fill_q,
-    input cell_count_t                     free_count_q
+    input cell_count_t                     free_count_q,
+    input logic        [    NUM_PORTS-1:0] writer_free_request,
+    input logic        [    NUM_PORTS-1:0] writer_free_miss,
+    input logic        [    NUM_PORTS-1:0] free_writer_grant,
+    input logic        [    NUM_PORTS-1:0] free_writer_refuse,
+    input logic        [    NUM_PORTS-1:0] promised_q
 );
 
   // Check only after the first reset, because the design starts from unknown values
@@ -79,5 +84,108 @@ module hfg_cell_buffer_free_checker
       32'(free_count_q) == NUM_CELLS - 32'(fill_q) + 32'(offer_valid_q) + 32'(head_count_q) +
       32'(tail_count_q) + PACK * (32'(word_count_q) + 32'(read_busy_q)))
   else $error("free count %0d disagrees with the list contents", free_count_q);
+
+  // Promises to writers that missed a bank slot
+  promises_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
+      promised_q
+  ) <= 32'(free_count_q))
+  else
+    $error(
+        "%0d writers hold a promise, but the free list counts only %0d cells",
+        $countones(
+            promised_q
+        ),
+        free_count_q
+    );
+
+  promised_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (free_writer_grant & ~promised_q) != '0 |-> promised_q == '0)
+  else
+    $error(
+        "cell given to writers %b without a promise while writers %b hold one",
+        free_writer_grant,
+        promised_q
+    );
+
+  // Check each refusal against the claims of its cycle: the promises held, a cell taken by a
+  // writer without a promise and the promises made, which show in the next cycle
+  logic refused_q;
+  int unsigned refused_count_q;
+  int unsigned refused_claims_q;
+  logic [NUM_PORTS-1:0] refused_promised_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q <= 1'b0;
+    end else begin
+      refused_q <= free_writer_refuse != '0;
+      refused_count_q <= 32'(free_count_q);
+      refused_claims_q <= $countones(promised_q) + 32'(take && promised_q == '0);
+      refused_promised_q <= promised_q;
+    end
+  end
+
+  refused_when_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      refused_q |-> refused_count_q <= refused_claims_q + $countones(
+      promised_q & ~refused_promised_q
+  ))
+  else
+    $error(
+        "writer refused while the free list counted %0d cells against %0d claims",
+        refused_count_q,
+        refused_claims_q + $countones(
+            promised_q & ~refused_promised_q
+        )
+    );
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    refusal_of_miss :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        free_writer_refuse[port] |-> writer_free_miss[port] && !promised_q[port] &&
+        !free_writer_grant[port])
+    else $error("writer %0d refused with no miss to answer", port);
+
+    miss_answered :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        writer_free_miss[port] && !promised_q[port] && !free_writer_grant[port] &&
+        !free_writer_refuse[port] |=> promised_q[port])
+    else $error("writer %0d missed a slot and got no cell, promise or refusal", port);
+
+    promised_asks :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        promised_q[port] |-> writer_free_request[port])
+    else $error("writer %0d holds a promise but asks for no cell", port);
+  end
+
+  // Grant a promised writer before its missed bank comes round again, 2P cycles after the miss
+  localparam int unsigned GRANT_LIMIT = 2 * ROTATION_POSITIONS - 3;
+
+  int unsigned promise_age_q[NUM_PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promise_age_q <= '{default: 0};
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        promise_age_q[port] <= promised_q[port] ? promise_age_q[port] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_grant
+    promise_kept :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        promised_q[port] |-> promise_age_q[port] <= GRANT_LIMIT)
+    else
+      $error(
+          "writer %0d still waits for its promised cell %0d cycles after the promise, limit %0d",
+          port,
+          promise_age_q[port],
+          GRANT_LIMIT
+      );
+  end
 
 endmodule

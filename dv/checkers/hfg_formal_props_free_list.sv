@@ -5,8 +5,10 @@ module hfg_formal_props_free_list
 (
     input logic                        clk,
     input logic                        rst_n,
+    input logic        [NUM_PORTS-1:0] writer_free_miss,
     input logic        [NUM_PORTS-1:0] free_writer_grant,
     input cell_t                       free_writer_cell,
+    input logic        [NUM_PORTS-1:0] free_writer_refuse,
     input logic        [NUM_PORTS-1:0] reader_free_valid,
     input cell_t       [NUM_PORTS-1:0] reader_free_cell,
     input logic        [NUM_PORTS-1:0] free_reader_ready,
@@ -93,5 +95,52 @@ module hfg_formal_props_free_list
   free_cell_offered :
   assert property (@(posedge clk) disable iff (!rst_n) wait_q < OFFER_WAIT)
   else $error("a free cell waits %0d cycles for the offer register", $sampled(wait_q));
+
+  // Follow the promises from the ports: a reported miss that got no cell and no refusal
+  localparam int unsigned GRANT_LIMIT = 2 * ROTATION_POSITIONS - 3;
+
+  logic        [NUM_PORTS-1:0] owed_q;
+  int unsigned                 owed_age_q[NUM_PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      owed_age_q <= '{default: 0};
+    end else begin
+      owed_q <= (owed_q | (writer_free_miss & ~free_writer_refuse)) & ~free_writer_grant;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        owed_age_q[port] <= owed_q[port] ? owed_age_q[port] + 1 : 0;
+      end
+    end
+  end
+
+  // Every promise is backed by a free cell and kept before the missed bank comes round again
+  promise_backed :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(owed_q) <= 32'(free_cells))
+  else
+    $error(
+        "%0d writers are owed a cell, but only %0d cells are free",
+        $sampled(
+            $countones(owed_q)
+        ),
+        $sampled(
+            free_cells
+        )
+    );
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_promise
+    promise_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owed_q[port] |-> owed_age_q[port] <= GRANT_LIMIT)
+    else
+      $error(
+          "writer %0d is still owed a cell %0d cycles after its miss, limit %0d",
+          port,
+          $sampled(
+              owed_age_q[port]
+          ),
+          GRANT_LIMIT
+      );
+  end
 
 endmodule

@@ -2,9 +2,13 @@
 module hfg_formal_free_list
   import hfg_pkg::*;
   import hfg_build_pkg::*;
-(
+#(
+    // Also prove that a promised writer gets its cell before its missed bank comes round again
+    parameter bit GRANT_WAIT = 1'b0
+) (
     input logic                  clk,
     input logic  [NUM_PORTS-1:0] free_request,
+    input logic  [NUM_PORTS-1:0] free_miss,
     input logic  [NUM_PORTS-1:0] free_reader_valid,
     input cell_t [NUM_PORTS-1:0] free_reader_cell,
     input logic                  free_walker_valid,
@@ -15,6 +19,7 @@ module hfg_formal_free_list
   logic                        rst_n;
   logic        [NUM_PORTS-1:0] free_writer_grant;
   cell_t                       free_writer_cell;
+  logic        [NUM_PORTS-1:0] free_writer_refuse;
   logic        [NUM_PORTS-1:0] free_reader_ready;
   logic                        free_walker_ready;
   cell_count_t                 free_cells;
@@ -37,8 +42,10 @@ module hfg_formal_free_list
       .clk                (clk),
       .rst_n              (rst_n),
       .writer_free_request(free_request),
+      .writer_free_miss   (free_miss),
       .free_writer_grant  (free_writer_grant),
       .free_writer_cell   (free_writer_cell),
+      .free_writer_refuse (free_writer_refuse),
       .reader_free_valid  (free_reader_valid),
       .reader_free_cell   (free_reader_cell),
       .free_reader_ready  (free_reader_ready),
@@ -47,6 +54,29 @@ module hfg_formal_free_list
       .free_walker_ready  (free_walker_ready),
       .free_cells         (free_cells)
   );
+
+  // Requests hold until granted, and a miss follows a write-phase cycle in which the writer asked
+  // in vain, so misses come in every other cycle
+  logic [NUM_PORTS-1:0] request_open_q;
+  logic                 phase_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_open_q <= '0;
+      phase_q <= 1'b0;
+    end else begin
+      request_open_q <= free_request & ~free_writer_grant;
+      phase_q <= !phase_q;
+    end
+  end
+
+  always_comb begin
+    if (!rst_n || phase_q) begin
+      assume (free_miss == '0);
+    end
+    assume ((request_open_q & ~free_request) == '0);
+    assume ((free_miss & ~request_open_q) == '0);
+  end
 
   // Releases hold until taken, and only the owner of a cell releases it, once
   always_ff @(posedge clk) begin
@@ -196,6 +226,37 @@ module hfg_formal_free_list
 
       // No cell is lost: the free count is the number of cells nobody holds
       assert (32'(free_cells) == NUM_CELLS - $countones(owned_q));
+
+      // Every promise is backed by a counted cell, and a promised writer still asks for it
+      assert (32'($countones(free_list.promised_q)) <= 32'(free_list.free_count_q));
+      assert ((free_list.promised_q & ~free_request) == '0);
+    end
+  end
+
+  // Count the cycles each writer has held its promise
+  localparam int unsigned GRANT_LIMIT = 2 * ROTATION_POSITIONS - 3;
+
+  logic [NUM_PORTS-1:0][$clog2(GRANT_LIMIT+2)-1:0] promise_age_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (!rst_n || !free_list.promised_q[port]) begin
+        promise_age_q[port] <= '0;
+      end else if (32'(promise_age_q[port]) <= GRANT_LIMIT) begin
+        promise_age_q[port] <= promise_age_q[port] + 1'b1;
+      end
+    end
+  end
+
+  if (GRANT_WAIT) begin : g_grant_wait
+    always_comb begin
+      if (rst_n) begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if (free_list.promised_q[port]) begin
+            assert (32'(promise_age_q[port]) <= GRANT_LIMIT);
+          end
+        end
+      end
     end
   end
 

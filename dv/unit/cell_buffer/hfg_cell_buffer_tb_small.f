@@ -21,5 +21,7 @@ dv/checkers/hfg_cell_reader_bind.sv
 dv/checkers/hfg_cell_buffer_checker.sv
 dv/checkers/hfg_cell_buffer_free_checker.sv
 dv/checkers/hfg_cell_buffer_staging_checker.sv
+dv/checkers/hfg_cell_writer_checker.sv
+dv/checkers/hfg_cell_buffer_cover.sv
 dv/checkers/hfg_cell_buffer_bind.sv
 dv/unit/cell_buffer/hfg_cell_buffer_tb.sv
