@@ -55,7 +55,7 @@ tests in its row. The cover points are described under Cover points.
      - ``drop_*``, ``outcome_*``
    * - Admission of at most eight frames in flight (Admission)
      - ``top_runts``, ``rx_admit_unit``, ``top_admit_fill``, ``top_drop_storm``,
-       ``formal_admit_hold``, ``top_admit_hold``, ``cell_buffer_late_tails``
+       ``formal_admit_hold``, ``top_admit_hold``, ``formal_free_race``, ``cell_buffer_late_tails``
      - ``drop_admit``
    * - Parsing of tags, EtherType and PTP event messages (Parsing)
      - ``top_sf_pair``, ``top_correction``, ``top_sync_load``
@@ -213,6 +213,12 @@ Corner cases
        cell after the hold, with every admission replayed
      - ``formal_admit_hold``, ``top_admit_hold``
      -
+   * - Formal build, both ports storing 257- to 300-byte frames in step at line rate into an
+       egress at 1.5 times the byte time, so the free list sits at zero or one cell and both
+       writers miss the slots of their second cells for want of a spare, with every admission
+       replayed and every context freed within its bound
+     - ``formal_free_race``
+     -
    * - Tail records held while a port stores 16 frames
      - ``cell_buffer_late_tails``
      -
@@ -245,8 +251,9 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``hfg_top_cover``, which is bound to
-``hfg_top`` and reads signals inside the units without driving any. A point that several ports
-share is one point, hit when any port meets it. The hit counts of the last full run are in the
+``hfg_top`` and reads signals inside the units without driving any, and in ``hfg_cell_buffer_cover``,
+which is bound to the free list. A point that several ports share is one point, hit when any port
+meets it. The hit counts of the last full run are in the
 output of ``make coverage``.
 
 There is no point for a staging overflow in the block or for a full queue of dropped frames at a
@@ -267,6 +274,9 @@ overflows staging on purpose, with a header decision held back for 400 cycles, i
      - the mode selector reports that drop
    * - ``drop_no_cell``
      - the cell buffer runs out of cells for a frame
+   * - ``free_promise``, ``free_refuse``, ``free_two_promised``
+     - the free list promises a cell to a writer that missed its slot, refuses one, or has
+       promises open to two writers at once
    * - ``drop_queue_full``, ``drop_no_gap``
      - a calendar drops a frame on a full request queue, or for want of a gap
    * - ``drop_late``, ``drop_ct_bad_tail``

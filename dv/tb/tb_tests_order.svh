@@ -5,6 +5,7 @@
     case (name)
       "ct_behind_stored": ct_behind_stored();
       "admit_hold": admit_hold();
+      "free_race": free_race();
       default: found = 0;
     endcase
   endtask
@@ -205,6 +206,131 @@
                            writes, missing, no_cell, lowest, NUM_CELLS));
     if (lowest > NUM_CELLS / 8)
       tb_log::error($sformatf("admit_hold: the free list never fell below %0d cells", lowest));
+  endtask
+
+  // Gap in bytes before a queued frame, by tag, taken once the frame before it is on the line
+  int gap_bytes[int unsigned];
+
+  // Both ports of the formal build store two-cell frames in step at line rate into egress 1,
+  // which runs at 1.5 times the byte time of 25GbE. The free list then sits at zero or one cell,
+  // and both writers ask for the last cell at the slots of their second cells. The admission
+  // checker asserts that every frame context is freed within its bound after the credit.
+  task free_race();
+    int traffic_cycles = 30_000;
+    int egress = 1;
+    bit [39:0] slow = 40'h51_EB85_1EB9 * 3 / 2;
+    tb_frame templates[2];
+    tb_admission admission = new(env.model, env.rx);
+    longint budget;
+    longint wire_bytes = 0;
+    tb_time_t start;
+    int pairs = 0;
+    int gapped = 0;
+    int captured[NUM_PORTS];
+    int missing[NUM_PORTS];
+    longint no_cell = 0;
+    longint refused_seen;
+    bit [31:0] lowest;
+    void'($value$plusargs("CYCLES=%d", traffic_cycles));
+    setup_plain();
+    gap_bytes.delete();
+
+    // Classes 0 to 3 protected, every other register at its reset value
+    foreach (env.cfg.class_protect[c]) env.cfg.class_protect[c] = (c < 4);
+    env.regs.write_classes();
+    env.model.allow_resource_drops = 1;
+
+    // Slow egress 1 to 1.5 times its reset byte time
+    fork
+      follow_passes();
+    join_none
+    write_byte_time(egress, slow);
+    env.tx[egress].byte_time = slow;
+    repeat (4 * tb_model::PASS_CYCLES) @(posedge env.sys.clk);
+
+    // Two store-and-forward flows from each port, untagged and one-tag
+    templates[0] = env.catalog.get(0, 0, 64, 0);
+    templates[1] = env.catalog.get(1, 0, 64, 0);
+    for (int p = 0; p < NUM_PORTS; p++)
+      foreach (templates[k]) flow_for(p, templates[k], egress, 2 * p + k, FWD_STORE);
+
+    // Queue frames of 257 to 300 bytes on both ports in step, a third of them behind a gap
+    fork
+      hold_gaps();
+    join_none
+    budget = longint'(traffic_cycles) * 147 / 20;
+    start = env.time_model.lt(env.sys.cycle + 4);
+    while (wire_bytes < budget) begin
+      int length = $urandom_range(257, 300);
+      int gap = ($urandom_range(2) == 0 && pairs != 0) ? $urandom_range(1, 40) : 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        tb_frame frame = templates[$urandom_range(1)].copy();
+        frame.resize(length);
+        env.send(p, frame, (pairs == 0) ? start : tb_time_t'(0));
+        if (gap != 0) gap_bytes[frame.tag] = gap;
+      end
+      if (gap != 0) gapped++;
+      wire_bytes += length + 20 + gap;
+      pairs++;
+    end
+    tb_log::info($sformatf("free_race: %0d frames on each port, %0d behind a gap, %0d bytes on the wire",
+                           pairs, gapped, wire_bytes));
+    report_progress("free_race queued");
+    fork
+      open_outcomes(drop_bit(DROP_ADMIT));
+    join_none
+    env.drain();
+    report_progress("free_race drained");
+
+    // Compare ADMIT_DROP with the admission replay, which refuses only at eight in flight
+    admission.predict();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.regs.read_counter(p, COUNT_ADMIT_DROP, refused_seen);
+      tb_log::info($sformatf("free_race: port %0d, ADMIT_DROP %0d, the admission table refuses %0d",
+                             p, refused_seen, admission.refused_count[p]));
+      if (refused_seen != admission.refused_count[p])
+        tb_log::error($sformatf("free_race: port %0d ADMIT_DROP %0d, expected %0d", p, refused_seen,
+                                admission.refused_count[p]));
+    end
+
+    // Count what left and what ran out of cells
+    foreach (env.model.frames[i]) begin
+      tb_frame frame = env.model.frames[i];
+      if (!frame.done) continue;
+      if (frame.captured) captured[frame.ingress]++;
+      else missing[frame.ingress]++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint count;
+      env.regs.read_counter(p, COUNT_NO_CELL_DROP, count);
+      no_cell += count;
+      tb_log::info($sformatf("free_race: port %0d, %0d frames out, %0d not sent, %0d for want of a cell",
+                             p, captured[p], missing[p], count));
+    end
+    if (no_cell == 0) tb_log::error("free_race: no frame ran out of cells");
+    check_sticky_errors((no_cell != 0) ? 32'h8 : 32'h0);
+
+    // Check that the free list ran down to its last cell
+    env.apb.read(16'h0804, lowest);
+    tb_log::info($sformatf("free_race: fewest free cells %0d of %0d", lowest, NUM_CELLS));
+    if (lowest > 1)
+      tb_log::error($sformatf("free_race: the free list never fell below %0d cells", lowest));
+  endtask
+
+  // Start a frame that has a gap once the frame before it has left the line
+  task hold_gaps();
+    forever begin
+      @(posedge env.sys.clk);
+      foreach (env.rx[p])
+        if (env.rx[p].current == null && env.rx[p].queue.size() != 0 &&
+            gap_bytes.exists(env.rx[p].queue[0].tag)) begin
+          tb_frame next = env.rx[p].queue[0];
+          next.start_at = ((env.rx[p].wire_next > env.time_model.lt(env.sys.cycle)) ?
+                           env.rx[p].wire_next : env.time_model.lt(env.sys.cycle)) +
+                          tb_time_t'(gap_bytes[next.tag]) * env.rx[p].byte_time;
+          gap_bytes.delete(next.tag);
+        end
+    end
   endtask
 
   // Copy of a frame with another last DA byte, for a flow of its own
