@@ -166,15 +166,16 @@ RX admission
 ``hfg_rx_admit`` sits between the RX ports and both the classifier and the cell buffer. For each
 port it follows the frame boundaries of the accepted beats and counts the frames in flight. At a
 first beat it admits the frame if fewer than eight are in flight, and that decision holds for every
-beat of the frame. The count rises with an admitted first beat. It falls with the credit, which a shift register of
-the unit gives ``H - 1`` cycles after the last beat of a frame with a key whatever the buffer
-does, and with ``class_buffer_runt``. A second count follows the same frames until
-``mode_admit_context_free`` or the runt, and a first beat is also refused while it holds 16, which
-keeps the frame stores from being overwritten if a tail record ever comes later than its bound. The decision reads only a registered room flag, so
-admission adds a gate and no register to the RX path, and the cut-through latency stays at
-23 cycles (``make test TESTS=top_latency``). A refused frame is reported as ``admit_drop`` one
-cycle after its first beat. The parser still sees its beats for ``RX_FRAMES``, ``RX_BYTES`` and
-``FCS_ERRORS``.
+beat of the frame. The count rises with an admitted first beat. It falls with the credit, which a
+shift register of the unit gives ``H - 1`` cycles after the last beat of a frame with a key whatever
+the buffer does, and with ``class_buffer_runt``. A second count follows the same frames until
+``mode_admit_context_free`` or the runt, and a first beat is also refused while it holds 16. With
+every tail record within its bound that count never reaches 16, and the admission checker fails any
+refusal below eight frames in flight, so the guard only keeps the frame stores intact should a tail
+record ever come late. The decision reads only a registered room flag, so admission adds a gate and
+no register to the RX path, and the cut-through latency stays at 23 cycles (``make test
+TESTS=top_latency``). A refused frame is reported as ``admit_drop`` one cycle after its first beat.
+The parser still sees its beats for ``RX_FRAMES``, ``RX_BYTES`` and ``FCS_ERRORS``.
 
 The unit also owns the RX handshake. It holds ``rx_tready`` low and takes no beat while the core
 reset is asserted, and it clears the FCS error flag of every beat but the last before the
@@ -183,17 +184,13 @@ every gate of the block is in a unit that layout places and routes.
 
 A frame can still wait for its last cell or its tail record after it leaves flight. Its last chunk
 is staged two cycles after the last beat and written in its bank's next slot, at most ``2P`` cycles
-later, or one slot later still when the spare cell is missing at that slot while the free list
-counts a cell. The link write takes up to two cycles more, and the result, the tail record and its
-take follow within three. The record also waits for the frame's decision, five cycles after a
-descriptor that comes at most ``8 x N + 1`` cycles after the last beat, and at most ``N - 1``
-cycles for the request ahead of it. That is at most 89, 53 and 40 cycles after the last beat in
-the large, small and formal builds, within the ``2H - 3`` (157, 93 and 45) that the specification
-states. The count does not hold when other writers take the counted cell first at two or more
-slots in a row, because the free list grants in round-robin order and a released cell is offered
-two cycles after it is counted. Admission therefore also counts each port's frames from the first
-beat until their context is freed, and refuses a first beat while 16 are held, so no store is ever
-overwritten. A frame that left flight in cycle ``c`` and still holds a store in
+later, or one slot later still when the spare cell is missing at that slot and the free list
+promises one (see the cell writer below). The link write takes up to two cycles more, and the
+result, the tail record and its take follow within three. The record also waits for the frame's
+decision, five cycles after a descriptor that comes at most ``8 x N + 1`` cycles after the last
+beat, and at most ``N - 1`` cycles for the request ahead of it. That is at most 89, 53 and 40 cycles
+after the last beat in the large, small and formal builds, within the ``2H - 3`` (157, 93 and 45)
+that the specification states. A frame that left flight in cycle ``c`` and still holds a store in
 cycle ``t`` was in flight in cycle ``t - H + 1``, so at most eight such frames share a port's stores
 with the eight in flight:
 
@@ -407,11 +404,35 @@ all its beats or is discarding.
 The writer starts a frame in the first bank it owns once the frame's first chunk is staged, and
 then writes one chunk per step. It writes speculatively, before the header decision. It keeps one
 spare cell allocated ahead of need, which becomes the head of the next frame or the next cell of
-the current one, and writes the link from the previous cell when it takes it. A frame table of 16
-entries per port holds each frame's result until its decision and tail are known, and the tail
-record leaves once the writer's link writes are done. The writer stops storing a frame on a
-cut-through decision, a staging overflow, an empty free list or a 301st chunk, and its tail record
-then carries the head cell and the number of cells written, which the mode selector releases.
+the current one, and writes the link from the previous cell when it takes it.
+
+A writer that needs a new cell at a bank slot and holds no spare misses that slot, unless the free
+list hands it a cell in the same cycle. It reports the miss (``writer_free_miss``) in the next
+cycle, which is a read cycle, and the free list answers in that cycle with a promise or a refusal
+(``free_writer_refuse``). A writer that already holds a promise gets no new answer.
+
+The free list promises a cell when its free count exceeds the cells already claimed, that is the
+open promises, the cell that a writer without a promise takes in that cycle, and the misses of lower
+ports in the same cycle. Otherwise it refuses, and the writer stops storing the frame as on an empty
+free list, so its tail record carries ``no_cell``. A promise stays open until the writer is granted
+a cell. While any promise is open, the allocation arbiter serves only promised writers, round-robin
+among them, so the free count never falls below the open promises.
+
+A chunk after the first of a frame is bound to its bank, which comes round again ``2P`` cycles after
+the miss. A promised writer is granted a cell within ``2P - 3`` cycles of the promise, so it holds a
+spare at that slot, and a writer misses at most one slot per cell, which the bound on tail records
+above assumes. A first chunk can go to any bank, so a writer that waits for its first cell misses
+one slot in every step until the cell comes, at most ``2P - 2`` cycles from its first miss to its
+last. Note that the offer register is not refilled in every cycle. A spill moves four released cells
+from the tail cache into the RAM, and when the head cache then runs empty the offer stays empty for
+two cycles while the word is read back, so with many promises open and few free cells these gaps add
+to the round-robin wait.
+
+A frame table of 16 entries per port holds each frame's result until its decision and tail are
+known, and the tail record leaves once the writer's link writes are done. The writer stops storing a
+frame on a cut-through decision, a refusal of the free list, a staging overflow or a 301st chunk,
+and its tail record then carries the head cell and the number of cells written, which the mode
+selector releases.
 
 A runt has at most three beats, so it lies inside its first chunk, which is the newest in staging.
 When ``class_buffer_runt`` arrives with its last beat, staging drops that beat, invalidates the
@@ -440,9 +461,9 @@ The free list is a FIFO of cell numbers in a one-port RAM, four numbers to a wor
 eight-entry head cache for allocations and an eight-entry tail cache for releases. After reset a
 fill counter hands out cells 0 to ``NUM_CELLS - 1`` before any cell comes from the list, so nothing
 depends on the RAM's initial contents. When the RAM holds no word, a release is handed out straight
-from the tail cache. Allocations from the writers are served round-robin, as are releases from the
-readers and the walker, and the list takes one of each per cycle. A refill read goes ahead of a
-spill write.
+from the tail cache. Allocations from the writers are served round-robin, promised writers first,
+and releases from the readers and the walker round-robin, and the list takes one of each per cycle.
+A refill read goes ahead of a spill write.
 
 Frames are linked through a one-port link RAM with one entry per cell. Writers and readers share
 its port round-robin, and the drop walker takes every cycle they leave idle. A link request is
@@ -847,10 +868,15 @@ every top-level test checks the properties at the large and small sizes.
      - Engine
      - Seconds
    * - ``cell_ownership``
-     - No cell is lost or duplicated
+     - No cell is lost or duplicated, and the free count covers every open promise
      - Unbounded, 1-induction
      - smtbmc bitwuzla
      - 100
+   * - ``cell_ownership/promise``
+     - A promised writer is granted a cell within ``2P - 3`` (13) cycles of the promise
+     - Unbounded, 5-induction
+     - smtbmc bitwuzla
+     - 31
    * - ``no_overlap``
      - No two bookings on a port overlap
      - Bounded, 12 cycles from reset
@@ -948,6 +974,15 @@ equals the number of cells nobody holds. The lemmas place every free cell in exa
 the list (the offer register, the head or tail cache, a RAM word or the read in flight) or above
 the fill counter, and tie the cache and RAM pointers to their counts. With them the proof closes by
 1-induction, so it holds for every reachable state.
+
+The harness also drives the writers' misses as free inputs. A request holds until it is granted, a
+miss comes only in the cycle after a write cycle in which the writer asked for a cell and got none,
+and no miss comes during reset. The proof asserts that the free count never falls below the open
+promises and that a promised writer keeps its request. ``cell_ownership/promise`` adds a counter per
+writer and proves by 5-induction that a promise is granted within ``2P - 3`` cycles (13 at two
+ports). Larger builds are not proved. The simulator checks the same bound in the large and small
+builds (``promise_kept`` in the free list checker). Its row in the table was measured with
+``formal/run.py --only`` on the two free list proofs, two at a time, under load.
 
 Launch time
 ~~~~~~~~~~~

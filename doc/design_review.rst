@@ -416,9 +416,10 @@ reason for none) and the test or run that covers it. Test names are those of ``d
        tail record is then taken near ``L + 52``, past the ``L + 45`` that sizes the frame stores,
        and a port could come to hold 17 frames in stores of 16.
      - serious
-     - Admission also counts each port's frames from the first beat until their context is freed
-       and refuses a first beat while 16 are held, so no store is overwritten. The refusal acts
-       only past the bound, and the admission checker then reports the late context. The writer
-       still waits for a counted cell, and the bound is listed as a known issue.
-     - no test reaches the case; ``rx_admit_unit``, ``formal_admit_hold`` and the admission checker
-       in every top-level test cover the count
+     - A writer that misses a slot for want of a spare is promised a counted cell in the next cycle
+       and served before writers without a promise, or refused, and the frame dropped, when every
+       counted cell is promised or being taken. A writer thus misses at most one slot per cell in
+       every build. The admission count of 16 held frames stays as a guard that the bound keeps
+       from acting.
+     - ``formal_free_race`` (the report's traffic); the promise assertions of the cell buffer
+       checker and the admission checker in every top-level test; ``cell_ownership``

@@ -451,11 +451,8 @@ afterwards. Reset ends the flight of every frame.
 
 A frame that has left flight can still wait for its last cell or its tail record. Its tail record
 is taken at most ``H - 2`` cycles after its last cycle in flight, by cycle ``L + 2H - 3`` (157, 93
-and 45 cycles after the last beat in the large, small and formal builds), unless its writer loses
-the last free cells to other ports at two or more bank slots in a row. Each port stores at most 16
-frames from the first beat to the tail record, and a first beat that finds 16 stored is refused
-like one that finds eight frames in flight. With tail records within the bound this never
-happens.
+and 45 cycles after the last beat in the large, small and formal builds), whatever the free list
+holds.
 
 A frame that finds eight frames in flight is refused and ignored whole. It gets no sequence number,
 no lookup and no cell, it is never in flight, and it is counted once in ``ADMIT_DROP``, one cycle
@@ -772,6 +769,13 @@ Cells that wait for release are not free. When the cells of stored frames and th
 for release together reach the build's cell count, a frame that needs a cell is dropped and counted
 in ``NO_CELL_DROP``, and best-effort frames meet ``PROTECTED_RESERVE`` earlier than they would
 without the wait.
+
+Each ingress port holds one free cell as a spare ahead of need, and ``FREE_CELLS`` counts it. A port
+that needs a new cell for a chunk and holds no spare misses that bank slot. In the next cycle it is
+promised a cell of the free list that is neither promised to another port nor handed to one in that
+cycle. The port receives it before the bank's next slot, so the chunk waits at most one slot of its
+bank. When no such cell is left, the frame is dropped and counted in ``NO_CELL_DROP``. Ports that
+miss a slot in the same cycle are promised cells in port order.
 
 Booking
 -------

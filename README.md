@@ -131,12 +131,12 @@ targets are the requirements' figures.
 | No-overlap and booking-latency proofs by induction | every property decided | both pass, unbounded by 2-induction, in 502 s and 400 s | `make formal-long` |
 | Line and branch coverage of the RTL over the suite | at least 90 % each | lines 99.9 % (4,117 of 4,122), branches 99.6 % (4,337 of 4,354), with the exclusions of `dv/coverage.vlt` | `make test` then `make coverage` |
 | Cover points | every point hit | 52 of 52 hit | `make coverage` |
-| Large build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 7 ps to spare; 1,502,859 cells, 316,249 registers, 511,352 um2, on the RTL before the store count of RX admission (below) | `make synth` |
+| Large build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 23 ps to spare; 1,512,854 cells, 316,330 registers, 512,647 um2 | `make synth` |
 | Large build, each unit synthesized alone, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | every unit meets it (table below) | `make synth UNIT=<module>` |
-| Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 60 ps to spare; 884,271 cells, 191,687 registers, 279,352 um2, on the same RTL | `make synth BUILD=small` |
+| Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 68 ps to spare; 882,452 cells, 191,732 registers, 279,178 um2 | `make synth BUILD=small` |
 | Every unit of the formal build placed and routed, WC and BC corners | no negative setup, hold, recovery or removal slack, every net routed, no router violation, both delays on every port | met by all eleven units (table below) | `make pnr` |
-| Routed netlist equal to the synthesized one, and synthesized netlist equal to the RTL | proved | routed = synthesized proved for all eleven units; synthesized = RTL proved for eight; no answer for the booker after 49 minutes, and not run again for the time base and the cell buffer | `make eq` |
-| Synthesized small build (884,271 cells) in the simulator with the ASAP7 cell models | one top-level test passes, every control output known after a reset from X | `small_sf_pair` passes (checked by its scoreboard and check script, 215 s), every control output known in each of 1,000 cycles from the first cycle after reset, on the netlist and on the RTL; an unreset register planted in a copy is caught. The netlist is that of the row above | `make gatesim` |
+| Routed netlist equal to the synthesized one, and synthesized netlist equal to the RTL | proved | routed = synthesized proved for all eleven units; synthesized = RTL proved for eight; no answer for the booker after 49 minutes and for the cell buffer after 45 minutes, and not run again for the time base | `make eq` |
+| Synthesized small build (882,452 cells) in the simulator with the ASAP7 cell models | one top-level test passes, every control output known after a reset from X | `small_sf_pair` passes (checked by its scoreboard and check script, 179 s), every control output known in each of 1,000 cycles from the first cycle after reset, on the netlist and on the RTL; an unreset register planted in a copy is caught. The netlist is that of the row above | `make gatesim` |
 
 The synthesis figures are synthesis's own estimate of the layout. The constraints set no clock
 uncertainty, so every slack below is taken against the bare period and none of it is a margin for
@@ -146,7 +146,7 @@ with recovery at every register with an asynchronous reset.
 
 | Unit | Registers | Cells | Area (um2) | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|
-| `hfg_cell_buffer` | 127,833 | 622,376 | 284,811 | +13 | `make synth UNIT=hfg_cell_buffer` |
+| `hfg_cell_buffer` | 127,854 | 621,950 | 284,820 | +3 | `make synth UNIT=hfg_cell_buffer` |
 | `hfg_booker` | 71,171 | 351,648 | 144,138 | +48 | `make synth UNIT=hfg_booker` |
 | `hfg_classifier` | 33,590 | 143,556 | 21,115 | +27 | `make synth UNIT=hfg_classifier` |
 | `hfg_launcher` | 30,031 | 187,589 | 25,811 | +6 | `make synth UNIT=hfg_launcher` |
@@ -157,7 +157,7 @@ with recovery at every register with an asynchronous reset.
 | `hfg_time_base` | 4,228 | 18,734 | 3,041 | +13 | `make synth UNIT=hfg_time_base` |
 | `hfg_rx_admit` | 837 | 1,965 | 390 | +695 | `make synth UNIT=hfg_rx_admit` |
 | `hfg_reset_sync` | 2 | 5 | 1 | +1499 | `make synth UNIT=hfg_reset_sync` |
-| all units | 317,615 | 1,515,244 | 512,249 | | |
+| all units | 317,636 | 1,514,818 | 512,258 | | |
 
 Most of the registers hold data that stays in flops. The ingress staging buffers of the cell buffer
 alone take 73,728 of them.
@@ -187,7 +187,7 @@ because the reset net has no buffers until the repair after global placement bui
 | `hfg_classifier` | 20,335 | 0 | 45.8 % | +167.5 / +24.2 | +761.5 / +12.8 | +1194.2 / +46.4 | +1361.2 / +54.7 | proved | proved |
 | `hfg_launcher` | 49,542 | 0 | 45.8 % | +161.0 / +33.3 | +666.4 / +15.3 | +1157.7 / +33.3 | +1323.3 / +53.6 | proved | proved |
 | `hfg_booker` | 114,167 | 58 | 42.8 % | +99.5 / +43.6 | +469.8 / +9.1 | +621.3 / +82.1 | +1024.9 / +92.0 | proved | no answer |
-| `hfg_cell_buffer` | 295,464 | 2 | 43.6 % | +108.7 / +42.5 | +449.4 / +14.9 | +573.4 / +160.6 | +918.9 / +153.3 | proved | not run, see Known issues |
+| `hfg_cell_buffer` | 294,150 | 2 | 43.5 % | +129.8 / +57.1 | +460.1 / +21.1 | +400.5 / +137.0 | +851.9 / +134.4 | proved | no answer |
 
 Every run has every net routed, no violation left by the router and a minimum and a maximum delay
 on every port (`make pnr`, then `make eq`, or `make signoff`). Every unit was laid out and proved
@@ -205,10 +205,10 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   the same synthesis run, the first link of the hint chain stayed open with 21,215 points
   undecided after 3,595 s, and the search without hints found no partner for its 95 register
   copies. A second run of 2,666 s on a quieter machine found no relation between the registers. On
-  the cell buffer the proof used its whole budget of 3,600 s without an answer on earlier RTL,
-  and on the booker of this release it was stopped without an answer after 49 minutes, as after
-  37 minutes on earlier RTL. Neither the time base nor the cell buffer was run again on this
-  release. A trial outside the flow proved all three links of the time base's
+  the cell buffer of this release the proof used its whole budget of 2,700 s without an answer, as
+  it used 3,600 s on earlier RTL, and on the booker of this release it was stopped without an
+  answer after 49 minutes, as after 37 minutes on earlier RTL. The time base was not run again on
+  this release. A trial outside the flow proved all three links of the time base's
   chain, but the proof checker did not accept the certificate (`make eq`, notes in
   `tools/README.rst`).
 - `cell_buffer_read_bank_backlog` fails: a backlog of short frames that all need one bank, held on
@@ -264,13 +264,6 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   not say which stomped form a tap fault at the first beat gives, so the test accepts both.
 - The time at which a pending window commit ends is specified from the tracker's reading ahead.
   The four cycles that each window passed late can add are stated but exercised by no test.
-- The bound on a late tail record (`L + 2H - 3`) does not hold when a writer loses the last free
-  cells to other ports at two or more bank slots in a row, because the free list grants in
-  round-robin order. In the formal build two lost slots are enough (a tail record near `L + 52`
-  against `L + 45`); the large build would need about seven. Admission then refuses a first beat
-  while a port holds 16 frames in its stores, which keeps every store intact but can refuse a frame
-  that the eight-frame rule admits, and the admission checker reports the late context. This was
-  found by reading the RTL, and no test reaches it.
 - An egress byte time below a period over eight (0.294 ns) is accepted, but the TX interface
   carries one beat per cycle, so stored frames sent at that port's line rate launch late and are
   counted in `LATE_LAUNCH`. The specification sets no lower limit. `top_ct_fast_egress` uses such a
@@ -293,7 +286,7 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   and is in no routed run. Hold slack at the fast corner is thin in places (1.2 ps in RX admission,
   where removal at the slow corner has 3.3 ps). The router's own count is the only
   DRC check, because ASAP7 has no sign-off deck here.
-- The timing margins of this release are small: the cell buffer and the mode selector alone meet
-  the clock with 1 ps and the launcher with 6 ps in synthesis, and the whole large build with
-  39 ps. The large
+- The timing margins of this release are small: alone, the mode selector meets the clock with
+  2 ps, the cell buffer with 3 ps and the launcher with 6 ps in synthesis, and the whole large
+  build with 23 ps. The large
   build has not been simulated at gate level, and the bound checkers do not run on a netlist.
