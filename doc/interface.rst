@@ -374,7 +374,7 @@ ingress count on the ingress port, and counters marked egress on the egress port
    * - Situation
      - Outcome
      - Counter
-   * - eight frames of the ingress port in flight, or 16 stored, at the first beat (see Admission)
+   * - eight frames of the ingress port in flight at the first beat (see Admission)
      - ignored whole
      - ``ADMIT_DROP`` (ingress)
    * - last beat before the flow key is complete (see Runts)
