@@ -2238,6 +2238,11 @@ Requests that meet
        cycles
    * - a tail request and a full queue of its class
      - the request is taken and the frame dropped, counted in ``QUEUE_FULL_DROP`` of the egress
+   * - several ingress ports asking for a spare cell in one cycle
+     - one cell per cycle, round-robin, ports that hold a promise before all others
+   * - several ingress ports missing a bank slot for want of a spare in one cycle
+     - promised cells in port order while unclaimed free cells last, the rest dropped, as stated
+       under Release of dropped frames
    * - a tail request and a full departure queue
      - the request is queued and booked once the launcher makes room
    * - a header request and a full departure queue

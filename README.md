@@ -264,6 +264,17 @@ cover points that no passing test reaches are in `dv/known_unhit.list`. Neither 
   not say which stomped form a tap fault at the first beat gives, so the test accepts both.
 - The time at which a pending window commit ends is specified from the tracker's reading ahead.
   The four cycles that each window passed late can add are stated but exercised by no test.
+- The testbench model forgets a frame for admission `2N + 24` cycles after its last beat (42 in
+  the large build and 34 in the small one), sooner than the `H - 1` (79 and 47) that the
+  specification keeps it in flight. The model can then deny an admission drop that the
+  specification allows. The tests that fill the eight places (`top_admit_fill`, `top_admit_hold`,
+  `formal_admit_hold`, `formal_free_race`) compare `ADMIT_DROP` with a replay of the admission
+  table instead, and frames of 64 bytes or more at line rate are never refused. Found by reading
+  the model; not changed in this release.
+- In a trial outside the suite, egress 1 of the formal build at twice the reset byte time, with
+  both ports storing into it at line rate on a variant of the traffic of `formal_free_race`, made
+  the scoreboard report launches after their latest start from the first frames on. The same
+  test at twice the byte time (seed 8) passes. It was not investigated further.
 - An egress byte time below a period over eight (0.294 ns) is accepted, but the TX interface
   carries one beat per cycle, so stored frames sent at that port's line rate launch late and are
   counted in `LATE_LAUNCH`. The specification sets no lower limit. `top_ct_fast_egress` uses such a
