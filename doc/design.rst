@@ -871,12 +871,12 @@ every top-level test checks the properties at the large and small sizes.
      - No cell is lost or duplicated, and the free count covers every open promise
      - Unbounded, 1-induction
      - smtbmc bitwuzla
-     - 100
+     - 35
    * - ``cell_ownership/promise``
      - A promised writer is granted a cell within ``2P - 3`` (13) cycles of the promise
      - Unbounded, 5-induction
      - smtbmc bitwuzla
-     - 31
+     - 30
    * - ``no_overlap``
      - No two bookings on a port overlap
      - Bounded, 12 cycles from reset
@@ -981,8 +981,7 @@ and no miss comes during reset. The proof asserts that the free count never fall
 promises and that a promised writer keeps its request. ``cell_ownership/promise`` adds a counter per
 writer and proves by 5-induction that a promise is granted within ``2P - 3`` cycles (13 at two
 ports). Larger builds are not proved. The simulator checks the same bound in the large and small
-builds (``promise_kept`` in the free list checker). Its row in the table was measured with
-``formal/run.py --only`` on the two free list proofs, two at a time, under load.
+builds (``promise_kept`` in the free list checker).
 
 Launch time
 ~~~~~~~~~~~

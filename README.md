@@ -101,10 +101,9 @@ for the units in `PNR_UNIT`, one after the other, and `make gatesim` simulates t
 small build. `make formal-long` adds the two induction proofs that take longer than the limit of
 `make formal`.
 
-One run of `.ci/run` on a clean clone with an empty HOME on the 8-core build machine, with
-layout, synthesis and equivalence runs beside it for its first half, took 39 minutes for
-`make test` (97 rows) and 275 s for `make formal`. On a quieter machine an earlier run of
-`.ci/run` took 29 minutes in all.
+One run of `.ci/run` on a clean clone with an empty HOME on the 8-core build machine, with a few
+simulations beside it, took 17 minutes in all, of which 12.7 minutes for `make test` (98 rows)
+and 138 s for `make formal`.
 
 ## Measured results
 
@@ -127,10 +126,10 @@ targets are the requirements' figures.
 | Jumbo frames from all nine ports dropped at once at the full queue of a stalled egress, four rounds with up to six 64-byte frames dropped behind each, 1,440 64-byte frames between the other ports | every refusal and drop predicted, no frame dropped for want of a cell | `ADMIT_DROP` 25 per port and `QUEUE_FULL_DROP` 148, both as predicted, `NO_CELL_DROP` 0, lowest free-cell level 1,526 of 2,048 | `make test TESTS=top_drop_storm` (`small_drop_storm`) |
 | Release of dropped cells while cells wait, against one cell per `N + 1` cycles | never more than 64 cycles behind | the worst cell 1 cycle ahead of that rate in the large build and 3 cycles behind it in the small build (a checker measures it and does not assert it) | `make test TESTS=top_drop_storm,small_drop_storm,top_dropped_burst,top_staging_overflow` |
 | Mutants, 30 one-line faults drawn over every unit | each killed, proved equivalent or waived (at most two) | 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Proofs at two ports, 16 cells and four windows | every property decided | 14 of 14 proofs pass in 275 s, seven of them unbounded; the no-overlap, booking-latency, frame-once, frame-order and three guard-window booking proofs are bounded (table in `doc/design.rst`) | `make formal` |
+| Proofs at two ports, 16 cells and four windows | every property decided | 15 of 15 proofs pass in 138 s, eight of them unbounded; the no-overlap, booking-latency, frame-once, frame-order and three guard-window booking proofs are bounded (table in `doc/design.rst`) | `make formal` |
 | No-overlap and booking-latency proofs by induction | every property decided | both pass, unbounded by 2-induction, in 502 s and 400 s | `make formal-long` |
-| Line and branch coverage of the RTL over the suite | at least 90 % each | lines 99.9 % (4,117 of 4,122), branches 99.6 % (4,337 of 4,354), with the exclusions of `dv/coverage.vlt` | `make test` then `make coverage` |
-| Cover points | every point hit | 52 of 52 hit | `make coverage` |
+| Line and branch coverage of the RTL over the suite | at least 90 % each | lines 99.9 % (4,138 of 4,143), branches 99.6 % (4,361 of 4,378), with the exclusions of `dv/coverage.vlt` | `make test` then `make coverage` |
+| Cover points | every point hit | 55 of 55 hit | `make coverage` |
 | Large build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 23 ps to spare; 1,512,854 cells, 316,330 registers, 512,647 um2 | `make synth` |
 | Large build, each unit synthesized alone, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | every unit meets it (table below) | `make synth UNIT=<module>` |
 | Small build, whole, synthesis estimate of the layout at the slow corner | 2,353 ps (425 MHz) | met with 68 ps to spare; 882,452 cells, 191,732 registers, 279,178 um2 | `make synth BUILD=small` |
